@@ -1,0 +1,404 @@
+Microarchitecture
+=================
+
+The engine is built from eight units around one 450 MHz clock. The host
+interface fetches and checks descriptors and hands valid jobs to the sequencer.
+The sequencer cuts each job into blocks, K panels and tiles, and sends commands
+to the address generators (loads and stores), the scratchpad feeders (compute)
+and the row accumulate units (drain). The AXI4 master moves every byte between
+memory and the engine. The scratchpad feeds the MAC array, whose group sums go
+to the row accumulate units, which drain finished tiles through the epilogue
+back to the AXI4 master.
+
+This page fixes the signals between units and the timing relations that the
+units rely on. Unit internals are described in the source.
+
+Conventions
+-----------
+
+Every ``*_valid``/``*_ready`` pair is a handshake that transfers when both are
+high. A valid never depends combinationally on its ready, and the payload is
+held while valid is high and ready is low. Signals named as pulses are high for
+one cycle per event. All units share ``clk`` and the synchronous active-low
+``rst_n``.
+
+Jobs inside the engine carry a two-bit tag. The sequencer gives each accepted
+job the next tag in turn and reuses a tag only after that job has completed or
+has been discarded, so at most four jobs are inside the engine.
+
+Job context, poison and flush
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - Description
+   * - ``ctx_valid``
+     - seq
+     - Pulse: a job has been accepted. Units store the descriptor fields they
+       need under ``ctx_job``.
+   * - ``ctx_job[1:0]``, ``ctx_desc[511:0]``
+     - seq
+     - Tag and raw descriptor (word w in bits 32w+31:32w)
+   * - ``poison[3:0]``
+     - seq
+     - Level, one bit per tag. Units start no new work for a poisoned tag and
+       drop queued work of that tag. Work already handed to the AXI port
+       finishes.
+   * - ``flush``
+     - seq
+     - Pulse once every unit reports idle after an error. Units clear their
+       queues and job state (memories keep their contents).
+   * - ``*_idle``
+     - each unit
+     - Level: the unit holds no command, no queued request and no data in
+       flight.
+
+Host and sequencer
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Description
+   * - ``job_valid``, ``job_ready``
+     - host to seq
+     - A checked descriptor in ring order
+   * - ``job_desc[511:0]``, ``job_index[15:0]``
+     - host to seq
+     - Descriptor and its ring index
+   * - ``done_valid``, ``done_ready``
+     - seq to host
+     - A job has finished, in ring order, after its last write response
+   * - ``done_code[7:0]``, ``done_resp[1:0]``
+     - seq to host
+     - 0 for success, otherwise the error code and the AXI response. After an
+       error done the sequencer holds no job, every later accepted job has
+       been discarded and every unit is idle.
+   * - ``rec_ok``
+     - host to seq
+     - Pulse: a good completion record has its OKAY response. It opens the C
+       gate of the next job and counts toward the fence.
+   * - ``abort``
+     - host to seq
+     - Pulse: discard every accepted job (completion record write error).
+       The sequencer poisons all tags, waits for idle, flushes, and sends no
+       done for them.
+   * - ``seq_idle``
+     - seq to host
+     - No job inside the engine and every unit idle
+
+The host validates a descriptor before handing it over. A malformed
+descriptor, or one whose read failed, is never handed over. The host waits for
+the done of every earlier job and then handles the error itself.
+
+Loads: sequencer to address generator
+-------------------------------------
+
+The sequencer sends one load command per operand and panel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Description
+   * - ``ld_valid``, ``ld_ready``
+     - Handshake
+   * - ``ld_job[1:0]``
+     - Tag
+   * - ``ld_kind[1:0]``
+     - 0 A panel, 1 B panel, 2 A scales, 3 B scales
+   * - ``ld_half``
+     - Scratchpad half to fill
+   * - ``ld_tm0[10:0]``, ``ld_tn0[10:0]``
+     - First tile row and tile column of the block (element index / 32)
+   * - ``ld_bm[4:0]``, ``ld_bn[4:0]``
+     - Tiles of the block in M and N after the edge cut (1 to 16)
+   * - ``ld_k0[15:0]``, ``ld_kv[8:0]``
+     - First K element of the panel and the number of K elements in it (1 to
+       256, a multiple of 32 except in the last panel)
+   * - ``ld_pitch[4:0]``
+     - Scratchpad words per panel row (see Placement)
+   * - ``ld_base[7:0]``
+     - First word of this operand's region in each bank of the half
+
+The address generator answers with ``ld_issued`` (pulse), ``ld_issued_half``,
+``ld_issued_kind[1:0]`` and ``ld_issued_count[10:0]``, the number of read
+requests that the command produced, once every one of them has been handed to
+the AXI port. The sequencer counts ``rdone`` pulses of the matching destination
+and half, and the panel is loaded when both agree.
+
+Placement
+~~~~~~~~~
+
+A panel row is a memory row of the operand as stored: an A row (natural A), a
+row of the transposed form (transposed A or natural B), or a B column (the rows
+of transposed B). Row r of a panel, counted from 0 within the panel, is placed
+in bank (r + offset) mod 8 of its half, with offset 0 for A and 4 for B, and
+word w of that row is at address base + floor(r/8)·pitch + w. The pitch is the
+number of 32-byte words of the row as loaded:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operand
+     - Panel rows
+     - Pitch (words)
+   * - natural A
+     - bm·32 (rows at or beyond M are not loaded)
+     - ceil(kv·bits / 256)
+   * - transposed A
+     - kv
+     - ceil(bm·32·bits / 256)
+   * - natural B
+     - kv
+     - ceil(bn·32·bits / 256)
+   * - transposed B
+     - bn·32 (rows at or beyond N are not loaded)
+     - ceil(kv·bits / 256)
+
+Here bits is 8, or 4 for MXFP4. The A region starts at word 0 and the B region
+at the A words per bank that the Kp table gives for the block shape, so the two
+never overlap for any panel of the block. Only the bytes of valid elements are
+read. The rest of a word keeps old contents and is masked by the feeder.
+
+Read requests: address generator and host to AXI master
+-------------------------------------------------------
+
+The address generator and the host each have a request port of this form
+(``rq_*`` and ``dq_*``). A request is a run of bytes in memory delivered as
+realigned 32-byte words: word n holds the request's bytes 32n to 32n+31.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Description
+   * - ``rq_valid``, ``rq_ready``
+     - Handshake
+   * - ``rq_addr[47:0]``, ``rq_bytes[12:0]``
+     - First byte and length (1 to 4096)
+   * - ``rq_job[1:0]``, ``rq_dest[2:0]``
+     - Tag and destination (``BMX_DEST_*``)
+   * - ``rq_dest_addr[11:0]``
+     - Destination of word 0. For the scratchpad this is {half, bank[2:0],
+       word[7:0]}. For other destinations it is a word index.
+   * - ``rq_pitch[4:0]``, ``rq_wrap_bank[2:0]``
+     - Cursor. With a pitch of 0 word n goes to dest_addr + n. Otherwise the
+       request covers whole panel rows of ``pitch`` words. The word address
+       steps by one inside a row. At the end of a row the bank steps by one
+       (mod 8) and the word address returns to the row base, and when the new
+       bank equals ``rq_wrap_bank`` the row base first increases by ``pitch``.
+
+A request with a pitch covers several rows only when the rows are contiguous in
+memory and each is exactly ``pitch`` words long. Every burst of one request
+uses one read ID, so a row split at 4 KiB keeps one realignment carry.
+
+Read data and completions: AXI master to units
+----------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Description
+   * - ``rw_valid``
+     - One realigned word, at most one per cycle, never back-pressured
+   * - ``rw_dest[2:0]``, ``rw_addr[11:0]``, ``rw_job[1:0]``
+     - Destination, destination address from the cursor, tag
+   * - ``rw_data[255:0]``
+     - Data. Bytes past the end of the request are undefined.
+   * - ``rdone_valid``
+     - Pulse: every word of a request has been delivered (in the same cycle as
+       its last word or later)
+   * - ``rdone_dest[2:0]``, ``rdone_addr[11:0]``, ``rdone_job[1:0]``
+     - The request's destination, first destination address and tag
+   * - ``rdone_resp[1:0]``
+     - OKAY, or the first error response of any beat of the request
+
+Words of a request to the scratchpad arrive in request order. Requests on
+different IDs interleave word by word.
+
+Writes: epilogue and host to AXI master
+---------------------------------------
+
+The epilogue hands complete bursts to the AXI master. It presents a burst only
+when every beat of it is buffered, and then offers the beats with no gap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Description
+   * - ``wq_valid``, ``wq_ready``
+     - Burst header
+   * - ``wq_addr[47:0]``, ``wq_len[3:0]``, ``wq_job[1:0]``
+     - 32-byte aligned address, beats minus one, tag. The burst does not
+       cross 4 KiB.
+   * - ``wd_valid``, ``wd_ready``
+     - Beat
+   * - ``wd_data[255:0]``, ``wd_strb[31:0]``, ``wd_last``
+     - Beat data, strobes, last beat of the burst
+   * - ``wr_pending[3:0]``
+     - Per tag: a header of that tag has been accepted and its response has not
+       arrived. It rises in the cycle after the header handshake.
+   * - ``wdone_valid``, ``wdone_job[1:0]``, ``wdone_resp[1:0]``
+     - Pulse per data burst response
+   * - ``rec_valid``, ``rec_ready``, ``rec_addr[47:0]``, ``rec_data[255:0]``
+     - Host: a one-beat completion record, all strobes set. Served ahead of
+       data bursts whose address has not been issued.
+   * - ``rec_done_valid``, ``rec_done_resp[1:0]``
+     - Record write response
+
+Compute: sequencer to scratchpad
+--------------------------------
+
+One command per tile and panel, in loop order. The feeders stream the groups of
+consecutive commands back to back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Description
+   * - ``cmp_valid``, ``cmp_ready``
+     - Handshake
+   * - ``cmp_job[1:0]``, ``cmp_half``
+     - Tag and half to read
+   * - ``cmp_ti[3:0]``, ``cmp_tj[3:0]``
+     - Tile row and column within the block
+   * - ``cmp_groups[3:0]``
+     - Groups of 32 K steps in the panel (1 to 8)
+   * - ``cmp_kv_last[5:0]``
+     - Valid K steps in the last group (1 to 32)
+   * - ``cmp_mv[5:0]``, ``cmp_nv[5:0]``
+     - Valid rows and columns of the tile (1 to 32)
+   * - ``cmp_slot[3:0]``
+     - Accumulator slot of the tile
+   * - ``cmp_first``, ``cmp_last``
+     - First and last panel of the tile
+   * - ``cmp_release``
+     - The half is free after this command's last read
+   * - ``cmp_a_pitch[4:0]``, ``cmp_b_pitch[4:0]``, ``cmp_b_base[7:0]``
+     - Placement of the two panels (the A region starts at word 0)
+
+The scratchpad pulses ``half_free`` with ``half_free_id`` when the feeders have
+read the last word of a command marked ``cmp_release``.
+
+Array inputs
+------------
+
+A group starts at cycle t0. Lane i of A presents A[i][k] in cycle t0 + i + k and
+lane j of B presents B[k][j] in cycle t0 + j + k, for k = 0 to 31. Lanes carry
+raw element codes (an MXFP4 element in bits 3:0 with bits 7:4 zero). Masked
+elements (rows, columns or K steps outside the job) are presented as zero
+codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Description
+   * - ``arr_a_code[32·8-1:0]``, ``arr_b_code[32·8-1:0]``
+     - Lane i in bits 8i+7:8i
+   * - ``arr_a_fmt[32·2-1:0]``
+     - Per A lane: 0 INT8, 1 E4M3, 2 E5M2, 3 E2M1, skewed with the data
+   * - ``arr_a_last[31:0]``
+     - Per A lane: this element is K step 31 of its group
+
+Row i of the array delivers the finished group sum of column j in cycle
+t0 + ``BMX_ARRAY_LAT`` + i + j on ``row_valid[i]``, ``row_sum`` (54 bits per
+row, two's complement at the format's fixed point), ``row_nan``,
+``row_pinf`` and ``row_ninf``.
+
+Group control: scratchpad to row accumulate units
+-------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Description
+   * - ``grp_valid``
+     - Pulse in cycle t0 of every group
+   * - ``grp_job[1:0]``, ``grp_slot[3:0]``
+     - Tag and accumulator slot
+   * - ``grp_first``
+     - First group of the tile. The result is written without a read.
+   * - ``grp_last``
+     - Last group of the tile. The row's values for this slot are final once
+       written.
+   * - ``grp_fp``
+     - 1 for FP32 accumulation, 0 for INT32
+   * - ``grp_ascale[32·8-1:0]``
+     - E8M0 scale of each A row for the group (127 when the format has none)
+   * - ``grp_bscale[7:0]``
+     - Stream: in cycle t0 + j it holds the E8M0 scale of column j for the
+       group that started at t0
+
+Drain: sequencer to row accumulate units
+----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Description
+   * - ``dr_valid``, ``dr_ready``
+     - One command per block row (32 rows of bn tiles)
+   * - ``dr_job[1:0]``, ``dr_slot0[3:0]``, ``dr_bn[4:0]``
+     - Tag, slot of the first tile (the row's tiles use consecutive slots),
+       tiles in the row
+   * - ``dr_mv[5:0]``
+     - Valid rows. Rows at or beyond it are not drained.
+   * - ``dr_done``
+     - Pulse from the row units when every word of the command has been read,
+       which frees its slots
+
+Each row is drained once its row unit has written the last value of every
+slot of the command. The drain alternates between two row units, so the words
+of rows 2p and 2p+1 interleave. A row's words are emitted in increasing word
+order, and at most two rows are open at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Description
+   * - ``ep_valid``, ``ep_ready``
+     - One accumulator word to the epilogue
+   * - ``ep_job[1:0]``, ``ep_row[4:0]``, ``ep_word[5:0]``, ``ep_fp``
+     - Tag, row in the tile, word within the C row segment (tile column · 4
+       + word), accumulator type
+   * - ``ep_data[255:0]``
+     - Eight accumulators, column 8·(word mod 4) + e in bits 32e+31:32e
+   * - ``ep_last``
+     - Last word of the drain command
+
+Stores: sequencer to address generator to epilogue
+--------------------------------------------------
+
+The sequencer sends a store command (``st_valid``, ``st_ready``, ``st_job``,
+``st_tm[10:0]``, ``st_tn0[10:0]``, ``st_bn[4:0]``, ``st_first``) together with
+each drain command, in the same order, only when the job's C gate is open.
+The address generator turns it into one C row segment per valid row
+(``seg_valid``, ``seg_ready``, ``seg_job``, ``seg_addr[47:0]``,
+``seg_bytes[12:0]``, ``seg_row[4:0]``, ``seg_last``) and issues the C input and
+column vector reads that the job needs. The epilogue packs each row's words
+into beats at the segment's address, splits bursts at 16 beats and at 4 KiB,
+and pulses ``st_done`` with ``st_done_job`` after the last burst header of a
+store command has been accepted.
+
+A job is finished when all of its store commands have their ``st_done`` and its
+``wr_pending`` bit has been low for a cycle after that.
+
+Memories
+--------
+
+Every RAM is reached through ``bmx_ram_sp`` (single port, one-cycle read) or
+``bmx_ram_1r1w`` (one read and one write port, one-cycle read). Flip-flop queues
+use ``bmx_fifo``.
