@@ -166,6 +166,12 @@ at the A words per bank that the Kp table gives for the block shape, so the two
 never overlap for any panel of the block. Only the bytes of valid elements are
 read. The rest of a word keeps old contents and is masked by the feeder.
 
+MX scales go to one scale RAM per half and operand, 128 words of 32 bytes
+(4 KiB, enough for 8 groups of a 16-tile block). The scales of group g (0 to 7
+within the panel) and tile t of the block are word half·128 + g·16 + t, byte r
+holding row (or column) 32t + r. One request per group reads the block's
+contiguous run of scales with a pitch of 0.
+
 Read requests: address generator and host to AXI master
 -------------------------------------------------------
 
@@ -332,8 +338,10 @@ Group control: scratchpad to row accumulate units
    * - ``grp_last``
      - Last group of the tile. The row's values for this slot are final once
        written.
-   * - ``grp_fp``
-     - 1 for FP32 accumulation, 0 for INT32
+   * - ``grp_fmt[1:0]``
+     - Input format of the group (0 INT8 with INT32 accumulation, 1 E4M3,
+       2 E5M2, 3 MXFP4 with FP32 accumulation), which fixes the group sum's
+       least significant bit
    * - ``grp_ascale[32·8-1:0]``
      - E8M0 scale of each A row for the group (127 when the format has none)
    * - ``grp_bscale[7:0]``

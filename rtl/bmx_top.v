@@ -216,7 +216,7 @@ module bmx_top (
   wire [  `BMX_SLOT_W-1:0]   grp_slot;
   wire                       grp_first;
   wire                       grp_last;
-  wire                       grp_fp;
+  wire [                1:0] grp_fmt;
   wire [         ROWS*8-1:0] grp_ascale;
   wire [                7:0] grp_bscale;
 
@@ -553,7 +553,7 @@ module bmx_top (
       .grp_slot    (grp_slot),
       .grp_first   (grp_first),
       .grp_last    (grp_last),
-      .grp_fp      (grp_fp),
+      .grp_fmt     (grp_fmt),
       .grp_ascale  (grp_ascale),
       .grp_bscale  (grp_bscale),
       .spad_idle   (spad_idle)
@@ -593,7 +593,7 @@ module bmx_top (
       .grp_slot  (grp_slot),
       .grp_first (grp_first),
       .grp_last  (grp_last),
-      .grp_fp    (grp_fp),
+      .grp_fmt   (grp_fmt),
       .grp_ascale(grp_ascale),
       .grp_bscale(grp_bscale),
       .dr_valid  (dr_valid),
