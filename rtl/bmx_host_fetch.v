@@ -1,0 +1,259 @@
+`include "bmx_defs.vh"
+
+module bmx_host_fetch (
+    input wire clk,
+    input wire rst_n,
+
+    // control
+    input wire                    fetch_enable,
+    input wire                    hand_enable,
+    input wire                    clear,
+    input wire [`BMX_INDEX_W-1:0] clear_index,
+    input wire                    ring_reset,
+    input wire [ `BMX_ADDR_W-1:6] ring_base,
+    input wire [`BMX_INDEX_W-1:0] ring_mask,
+    input wire [`BMX_INDEX_W-1:0] ring_tail,
+
+    // descriptor reads
+    output wire                        dq_valid,
+    input  wire                        dq_ready,
+    output wire [     `BMX_ADDR_W-1:0] dq_addr,
+    output wire [                12:0] dq_bytes,
+    output wire [`BMX_DEST_ADDR_W-1:0] dq_dest_addr,
+
+    // read data
+    input wire                        rw_valid,
+    input wire [     `BMX_DEST_W-1:0] rw_dest,
+    input wire [`BMX_DEST_ADDR_W-1:0] rw_addr,
+    input wire [     `BMX_DATA_W-1:0] rw_data,
+    input wire                        rdone_valid,
+    input wire [     `BMX_DEST_W-1:0] rdone_dest,
+    input wire [`BMX_DEST_ADDR_W-1:0] rdone_addr,
+    input wire [                 1:0] rdone_resp,
+
+    // validation
+    output wire                   check_start,
+    output wire [`BMX_DESC_W-1:0] check_desc,
+    output wire                   check_read_error,
+    input  wire                   check_idle,
+    input  wire                   check_done,
+    input  wire [            7:0] check_code,
+
+    // hand-over in ring order
+    output wire                    job_valid,
+    input  wire                    job_ready,
+    output wire [ `BMX_DESC_W-1:0] job_desc,
+    output wire [`BMX_INDEX_W-1:0] job_index,
+    output wire                    hand_error,
+    output wire [             7:0] hand_code,
+    output wire [             1:0] hand_resp,
+    output wire [`BMX_INDEX_W-1:0] hand_index,
+
+    output wire reads_pending,
+    output wire fetch_idle
+);
+
+  localparam SLOTS = 4;
+  localparam SLOT_W = 2;
+  localparam ADDR_W = `BMX_ADDR_W;
+  localparam DATA_W = `BMX_DATA_W;
+  localparam INDEX_W = `BMX_INDEX_W;
+  localparam DEST_ADDR_W = `BMX_DEST_ADDR_W;
+  localparam RING_LO = 6;
+  localparam RING_MID = RING_LO + INDEX_W;
+  localparam HIGH_W = ADDR_W - RING_MID;
+  localparam [12:0] DESC_BYTES = `BMX_DESC_BYTES;
+  localparam [INDEX_W-1:0] INDEX_ONE = {{(INDEX_W - 1) {1'b0}}, 1'b1};
+  localparam [SLOT_W-1:0] SLOT_ONE = {{(SLOT_W - 1) {1'b0}}, 1'b1};
+
+  // slot state encoding
+  localparam [1:0] SLOT_FREE = 2'd0;
+  localparam [1:0] SLOT_WAIT = 2'd1;
+  localparam [1:0] SLOT_LOADED = 2'd2;
+  localparam [1:0] SLOT_CHECKED = 2'd3;
+
+  reg [1:0] slot_state_reg[0:SLOTS-1];
+  reg [1:0] slot_resp_reg[0:SLOTS-1];
+  reg [7:0] slot_code_reg[0:SLOTS-1];
+  reg [INDEX_W-1:0] slot_index_reg[0:SLOTS-1];
+  reg [DATA_W-1:0] slot_low_reg[0:SLOTS-1];
+  reg [DATA_W-1:0] slot_high_reg[0:SLOTS-1];
+
+  reg [SLOT_W-1:0] alloc_ptr_reg;
+  reg [SLOT_W-1:0] check_ptr_reg;
+  reg [SLOT_W-1:0] hand_ptr_reg;
+  reg [INDEX_W-1:0] fetch_ptr_reg;
+  reg error_hold_reg;
+  reg dq_valid_reg;
+  reg [ADDR_W-1:0] dq_addr_reg;
+  reg [SLOT_W-1:0] dq_slot_reg;
+  reg [HIGH_W-1:0] base_high_inc_reg;
+
+  // request issue
+  // slots are taken and handed over in ring order, so the slot at the allocation
+  // pointer is free exactly when fewer than four descriptors are held
+  wire slot_free = (slot_state_reg[alloc_ptr_reg] == SLOT_FREE);
+  wire ring_pending = (fetch_ptr_reg != ring_tail);
+  wire dq_open = !dq_valid_reg || dq_ready;
+  wire issue = fetch_enable && !error_hold_reg && !ring_reset && !clear && slot_free &&
+               ring_pending && dq_open;
+
+  // descriptor address, carry-select on the upper base bits
+  wire [INDEX_W:0] addr_low = {1'b0, ring_base[RING_MID-1:RING_LO]} + {1'b0, fetch_ptr_reg};
+  wire [HIGH_W-1:0] addr_high = addr_low[INDEX_W] ? base_high_inc_reg : ring_base[ADDR_W-1:RING_MID];
+  wire [ADDR_W-1:0] issue_addr = {addr_high, addr_low[INDEX_W-1:0], {RING_LO{1'b0}}};
+
+  // read data and completion
+  wire rw_hit = rw_valid && (rw_dest == `BMX_DEST_DESC) &&
+                (rw_addr[DEST_ADDR_W-1:SLOT_W+1] == {(DEST_ADDR_W - SLOT_W - 1) {1'b0}});
+  wire [SLOT_W-1:0] rw_slot = rw_addr[SLOT_W:1];
+  wire rdone_hit = rdone_valid && (rdone_dest == `BMX_DEST_DESC) &&
+                   (rdone_addr[DEST_ADDR_W-1:SLOT_W+1] == {(DEST_ADDR_W - SLOT_W - 1) {1'b0}}) &&
+                   !rdone_addr[0];
+  wire [SLOT_W-1:0] rdone_slot = rdone_addr[SLOT_W:1];
+
+  // validation in ring order
+  assign check_start = check_idle && !clear && (slot_state_reg[check_ptr_reg] == SLOT_LOADED);
+  assign check_desc = {slot_high_reg[check_ptr_reg], slot_low_reg[check_ptr_reg]};
+  assign check_read_error = slot_resp_reg[check_ptr_reg][1];
+
+  // hand-over
+  wire hand_checked = (slot_state_reg[hand_ptr_reg] == SLOT_CHECKED);
+  wire hand_good = (slot_code_reg[hand_ptr_reg] == `BMX_ERR_NONE);
+  wire [1:0] hand_slot_resp = slot_resp_reg[hand_ptr_reg];
+  wire hand_fire = job_valid && job_ready;
+
+  // a descriptor that passes its check at the head of the ring is offered in the same cycle
+  wire hand_bypass = check_done && (check_ptr_reg == hand_ptr_reg) && (check_code == `BMX_ERR_NONE);
+
+  assign job_valid  = hand_enable && ((hand_checked && hand_good) || hand_bypass);
+  assign job_desc   = {slot_high_reg[hand_ptr_reg], slot_low_reg[hand_ptr_reg]};
+  assign job_index  = slot_index_reg[hand_ptr_reg];
+  assign hand_error = hand_checked && !hand_good;
+  assign hand_code  = slot_code_reg[hand_ptr_reg];
+  assign hand_resp  = hand_slot_resp[1] ? hand_slot_resp : `BMX_RESP_OKAY;
+  assign hand_index = slot_index_reg[hand_ptr_reg];
+
+  // occupancy
+  reg any_wait;
+  reg any_held;
+  integer s;
+  always @(*) begin
+    any_wait = 1'b0;
+    any_held = 1'b0;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      any_wait = any_wait || (slot_state_reg[s] == SLOT_WAIT);
+      any_held = any_held || (slot_state_reg[s] != SLOT_FREE);
+    end
+  end
+
+  assign reads_pending = dq_valid_reg || any_wait;
+  assign fetch_idle = !dq_valid_reg && !any_held;
+
+  assign dq_valid = dq_valid_reg;
+  assign dq_addr = dq_addr_reg;
+  assign dq_bytes = DESC_BYTES;
+  assign dq_dest_addr = {{(DEST_ADDR_W - SLOT_W - 1) {1'b0}}, dq_slot_reg, 1'b0};
+
+  // slot states
+  integer i;
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        slot_state_reg[i] <= SLOT_FREE;
+      end
+    end else begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (issue && (alloc_ptr_reg == i[SLOT_W-1:0])) begin
+          slot_state_reg[i] <= SLOT_WAIT;
+        end
+        if (rdone_hit && (rdone_slot == i[SLOT_W-1:0]) && (slot_state_reg[i] == SLOT_WAIT)) begin
+          slot_state_reg[i] <= SLOT_LOADED;
+        end
+        if (check_done && (check_ptr_reg == i[SLOT_W-1:0])) begin
+          slot_state_reg[i] <= SLOT_CHECKED;
+        end
+        if (hand_fire && (hand_ptr_reg == i[SLOT_W-1:0])) begin
+          slot_state_reg[i] <= SLOT_FREE;
+        end
+      end
+    end
+  end
+
+  // slot contents
+  always @(posedge clk) begin
+    if (issue) begin
+      slot_index_reg[alloc_ptr_reg] <= fetch_ptr_reg;
+    end
+    if (rw_hit && !rw_addr[0]) begin
+      slot_low_reg[rw_slot] <= rw_data;
+    end
+    if (rw_hit && rw_addr[0]) begin
+      slot_high_reg[rw_slot] <= rw_data;
+    end
+    if (rdone_hit) begin
+      slot_resp_reg[rdone_slot] <= rdone_resp;
+    end
+    if (check_done) begin
+      slot_code_reg[check_ptr_reg] <= check_code;
+    end
+  end
+
+  // pointers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_ptr_reg  <= {SLOT_W{1'b0}};
+      check_ptr_reg  <= {SLOT_W{1'b0}};
+      hand_ptr_reg   <= {SLOT_W{1'b0}};
+      fetch_ptr_reg  <= {INDEX_W{1'b0}};
+      error_hold_reg <= 1'b0;
+    end else if (clear) begin
+      alloc_ptr_reg  <= {SLOT_W{1'b0}};
+      check_ptr_reg  <= {SLOT_W{1'b0}};
+      hand_ptr_reg   <= {SLOT_W{1'b0}};
+      fetch_ptr_reg  <= clear_index;
+      error_hold_reg <= 1'b0;
+    end else begin
+      if (issue) begin
+        alloc_ptr_reg <= alloc_ptr_reg + SLOT_ONE;
+      end
+      if (ring_reset) begin
+        fetch_ptr_reg <= {INDEX_W{1'b0}};
+      end else if (issue) begin
+        fetch_ptr_reg <= (fetch_ptr_reg + INDEX_ONE) & ring_mask;
+      end
+      if (check_done) begin
+        check_ptr_reg <= check_ptr_reg + SLOT_ONE;
+      end
+      // a failed check stops fetching, since every later descriptor is discarded
+      if (check_done && (check_code != `BMX_ERR_NONE)) begin
+        error_hold_reg <= 1'b1;
+      end
+      if (hand_fire) begin
+        hand_ptr_reg <= hand_ptr_reg + SLOT_ONE;
+      end
+    end
+  end
+
+  // request register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dq_valid_reg <= 1'b0;
+    end else if (issue) begin
+      dq_valid_reg <= 1'b1;
+    end else if (dq_ready) begin
+      dq_valid_reg <= 1'b0;
+    end
+  end
+
+  // the incremented base lags a base write by one cycle, which is safe because that write
+  // also clears the tail and no request can be issued from the stale value
+  always @(posedge clk) begin
+    base_high_inc_reg <= ring_base[ADDR_W-1:RING_MID] + {{(HIGH_W - 1) {1'b0}}, 1'b1};
+    if (issue) begin
+      dq_addr_reg <= issue_addr;
+      dq_slot_reg <= alloc_ptr_reg;
+    end
+  end
+
+endmodule
