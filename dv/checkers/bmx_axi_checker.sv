@@ -1,0 +1,354 @@
+`include "bmx_defs.vh"
+
+module bmx_axi_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [  `BMX_ID_W-1:0] m_axi_arid,
+    input logic [`BMX_ADDR_W-1:0] m_axi_araddr,
+    input logic [ `BMX_LEN_W-1:0] m_axi_arlen,
+    input logic [            2:0] m_axi_arsize,
+    input logic [            1:0] m_axi_arburst,
+    input logic [            3:0] m_axi_arcache,
+    input logic [            2:0] m_axi_arprot,
+    input logic                   m_axi_arvalid,
+    input logic                   m_axi_arready,
+    input logic [  `BMX_ID_W-1:0] m_axi_rid,
+    input logic [`BMX_DATA_W-1:0] m_axi_rdata,
+    input logic [            1:0] m_axi_rresp,
+    input logic                   m_axi_rlast,
+    input logic                   m_axi_rvalid,
+    input logic                   m_axi_rready,
+    input logic [  `BMX_ID_W-1:0] m_axi_awid,
+    input logic [`BMX_ADDR_W-1:0] m_axi_awaddr,
+    input logic [ `BMX_LEN_W-1:0] m_axi_awlen,
+    input logic [            2:0] m_axi_awsize,
+    input logic [            1:0] m_axi_awburst,
+    input logic [            3:0] m_axi_awcache,
+    input logic [            2:0] m_axi_awprot,
+    input logic                   m_axi_awvalid,
+    input logic                   m_axi_awready,
+    input logic [`BMX_DATA_W-1:0] m_axi_wdata,
+    input logic [`BMX_STRB_W-1:0] m_axi_wstrb,
+    input logic                   m_axi_wlast,
+    input logic                   m_axi_wvalid,
+    input logic                   m_axi_wready,
+    input logic [  `BMX_ID_W-1:0] m_axi_bid,
+    input logic [            1:0] m_axi_bresp,
+    input logic                   m_axi_bvalid,
+    input logic                   m_axi_bready,
+
+    input logic                        rq_valid,
+    input logic                        rq_ready,
+    input logic [     `BMX_ADDR_W-1:0] rq_addr,
+    input logic [                12:0] rq_bytes,
+    input logic [      `BMX_JOB_W-1:0] rq_job,
+    input logic [     `BMX_DEST_W-1:0] rq_dest,
+    input logic [`BMX_DEST_ADDR_W-1:0] rq_dest_addr,
+    input logic [                 4:0] rq_pitch,
+    input logic [                 2:0] rq_wrap_bank,
+    input logic                        dq_valid,
+    input logic                        dq_ready,
+    input logic [     `BMX_ADDR_W-1:0] dq_addr,
+    input logic [                12:0] dq_bytes,
+    input logic [`BMX_DEST_ADDR_W-1:0] dq_dest_addr,
+
+    input logic rw_valid,
+    input logic rdone_valid,
+
+    input logic                   wq_valid,
+    input logic                   wq_ready,
+    input logic [`BMX_ADDR_W-1:0] wq_addr,
+    input logic [            3:0] wq_len,
+    input logic [ `BMX_JOB_W-1:0] wq_job,
+    input logic                   wd_valid,
+    input logic                   wd_ready,
+    input logic                   wd_last,
+    input logic [  `BMX_JOBS-1:0] wr_pending,
+    input logic                   wdone_valid,
+    input logic                   rec_valid,
+    input logic                   rec_ready,
+    input logic [`BMX_ADDR_W-1:0] rec_addr,
+    input logic                   rec_done_valid,
+
+    input logic axi_idle
+);
+
+  localparam IDS = `BMX_RD_IDS;
+
+  wire ar_fire = m_axi_arvalid && m_axi_arready;
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+  wire aw_fire = m_axi_awvalid && m_axi_awready;
+  wire w_fire = m_axi_wvalid && m_axi_wready;
+  wire b_fire = m_axi_bvalid && m_axi_bready;
+
+  // quiet during reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      assert (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready)
+      else $error("axi: channel active in reset");
+      assert (!rq_ready && !dq_ready && !wq_ready && !wd_ready && !rec_ready)
+      else $error("axi: request port ready in reset");
+      assert (!rw_valid && !rdone_valid && !wdone_valid && !rec_done_valid)
+      else $error("axi: completion in reset");
+    end
+  end
+
+  // handshake stability, master side
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ));
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
+
+  // handshake stability, memory side
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid && $stable(
+      m_axi_rid
+  ) && $stable(
+      m_axi_rdata
+  ) && $stable(
+      m_axi_rresp
+  ) && $stable(
+      m_axi_rlast
+  ));
+
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
+      m_axi_bresp
+  ) && $stable(
+      m_axi_bid
+  ));
+
+  // request and header ports hold their payload
+  a_rq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_valid && !rq_ready |=> rq_valid && $stable(
+      rq_addr
+  ) && $stable(
+      rq_bytes
+  ) && $stable(
+      rq_dest_addr
+  ));
+
+  a_rq_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_valid |-> rq_bytes != 13'd0 && rq_bytes <= 13'd4096);
+
+  a_dq_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dq_valid |-> dq_bytes != 13'd0 && dq_bytes <= 13'd4096);
+
+  // burst rules
+  a_ar_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arsize == `BMX_AXI_SIZE_32B && m_axi_arburst == `BMX_AXI_BURST_INCR &&
+      m_axi_araddr[4:0] == 5'd0 && m_axi_arlen < 8'd16 && m_axi_arcache == 4'b0011 &&
+      m_axi_arprot == 3'b000);
+
+  a_ar_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> {1'b0, m_axi_araddr[11:5]} + m_axi_arlen < 9'd128);
+
+  a_aw_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awsize == `BMX_AXI_SIZE_32B && m_axi_awburst == `BMX_AXI_BURST_INCR &&
+      m_axi_awaddr[4:0] == 5'd0 && m_axi_awlen < 8'd16 && m_axi_awid == '0 &&
+      m_axi_awcache == 4'b0011 && m_axi_awprot == 3'b000);
+
+  a_aw_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:5]} + m_axi_awlen < 9'd128);
+
+  a_wq_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wq_valid |-> wq_addr[4:0] == 5'd0 && {1'b0, wq_addr[11:5]} + {4'd0, wq_len} < 8'd128);
+
+  a_rec_align :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> rec_addr[4:0] == 5'd0);
+
+  // outstanding reads per id and in all
+  int read_out[IDS];
+  int read_total;
+  int write_out;
+  int write_beats;
+  int write_lens[$];
+  int data_lens[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (read_out[i]) read_out[i] <= 0;
+      read_total <= 0;
+    end else begin
+      for (int i = 0; i < IDS; i++) begin
+        read_out[i] <= read_out[i] + ((ar_fire && m_axi_arid == i) ? 1 : 0) -
+            ((r_fire && m_axi_rlast && m_axi_rid == i) ? 1 : 0);
+      end
+      read_total <= read_total + (ar_fire ? 1 : 0) - ((r_fire && m_axi_rlast) ? 1 : 0);
+      if (r_fire) begin
+        assert (read_out[m_axi_rid] > 0)
+        else $error("axi: read beat on id %0d with nothing outstanding", m_axi_rid);
+      end
+    end
+  end
+
+  a_read_id_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> read_out[m_axi_arid] < `BMX_RD_BURSTS_PER_ID);
+
+  a_read_total_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_total <= `BMX_RD_IDS * `BMX_RD_BURSTS_PER_ID);
+
+  // write bursts outstanding, and beats per burst against the address in order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_out   <= 0;
+      write_beats <= 0;
+      write_lens.delete();
+      data_lens.delete();
+    end else begin
+      write_out <= write_out + (aw_fire ? 1 : 0) - (b_fire ? 1 : 0);
+      if (b_fire) begin
+        assert (write_out > 0)
+        else $error("axi: write response with nothing outstanding");
+      end
+      if (aw_fire) write_lens.push_back(int'(m_axi_awlen) + 1);
+      if (w_fire) begin
+        assert (write_beats < 16)
+        else $error("axi: write burst longer than 16 beats");
+        if (m_axi_wlast) begin
+          data_lens.push_back(write_beats + 1);
+          write_beats <= 0;
+        end else begin
+          write_beats <= write_beats + 1;
+        end
+      end
+      if (write_lens.size() > 0 && data_lens.size() > 0) begin
+        assert (write_lens[0] == data_lens[0])
+        else $error("axi: %0d data beats for a %0d beat burst", data_lens[0], write_lens[0]);
+        void'(write_lens.pop_front());
+        void'(data_lens.pop_front());
+      end
+    end
+  end
+
+  a_write_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) write_out <= `BMX_WR_BURSTS);
+
+  // pending flag follows the header
+  a_wr_pending_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_valid && wq_ready |=> wr_pending[$past(
+      wq_job
+  )]);
+
+  // internal queues
+  for (genvar g = 0; g < IDS; g++) begin : g_ctx
+    a_ctx_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_rd_data.g_id[g].u_ctx.s_valid |-> u_rd_data.g_id[g].u_ctx.s_ready);
+    a_ctx_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_rd_data.g_id[g].u_ctx.m_ready |-> u_rd_data.g_id[g].u_ctx.m_valid);
+    a_count_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_rd_issue.g_slot[g].count_reg <= `BMX_RD_BURSTS_PER_ID);
+    c_trunc_spent :
+    cover property (@(posedge clk) disable iff (!rst_n) u_rd_data.g_id[g].trunc_spent);
+  end
+
+  a_beat_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire |-> !(u_rd_data.s1_valid_reg && !u_rd_data.beat_go));
+
+  // rready drops for exactly one cycle after a beat that completes two words
+  a_rready_low :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axi_rready |-> $past(
+      u_rd_data.beat_go && u_rd_data.double
+  ));
+
+  a_queue_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rd_issue.u_queue.m_ready |-> u_rd_issue.u_queue.m_valid);
+
+  a_hdr_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) u_wr.u_hdr.m_ready |-> u_wr.u_hdr.m_valid);
+
+  a_worder_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_wr.u_worder.s_valid |-> u_wr.u_worder.s_ready);
+
+  a_worder_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_wr.u_worder.m_ready |-> u_wr.u_worder.m_valid);
+
+  a_border_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_wr.u_border.s_valid |-> u_wr.u_border.s_ready);
+
+  a_border_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> u_wr.u_border.m_valid);
+
+  a_wout_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) u_wr.u_wout.s_valid |-> u_wr.u_wout.s_ready);
+
+  a_buffer_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) u_wr.buf_count_reg <= 6'd32);
+
+  a_buffer_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_wr.buf_read |-> u_wr.buf_count_reg != 6'd0);
+
+  // a data address goes out only with its whole burst buffered
+  a_full_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_wr.issue_data |-> u_wr.full_bursts_reg != 6'd0);
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_idle |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && read_total == 0 &&
+      write_out == 0);
+
+  // coverage
+  c_double :
+  cover property (@(posedge clk) disable iff (!rst_n) u_rd_data.beat_go && u_rd_data.double);
+  c_trunc :
+  cover property (@(posedge clk) disable iff (!rst_n) |u_rd_issue.trunc);
+  c_page_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ar_fire && {1'b0, m_axi_araddr[11:5]} + m_axi_arlen == 9'd127 && m_axi_arlen != 8'd15);
+  c_id_full :
+  cover property (@(posedge clk) disable iff (!rst_n) read_out[0] == `BMX_RD_BURSTS_PER_ID);
+  c_write_full :
+  cover property (@(posedge clk) disable iff (!rst_n) write_out == `BMX_WR_BURSTS);
+  c_record_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_wr.issue_rec && u_wr.hdr_valid && u_wr.full_bursts_reg != 6'd0);
+
+endmodule
+
+bind bmx_axi bmx_axi_checker u_checker (.*);
