@@ -1,0 +1,31 @@
+`include "bmx_defs.vh"
+
+module bmx_spad_unpack (
+    input  wire [`BMX_DATA_W-1:0] word,
+    input  wire                   mx,
+    input  wire                   nibble_half,
+    input  wire [ `BMX_GROUP-1:0] mask,
+    output reg  [`BMX_DATA_W-1:0] codes
+);
+
+  localparam ELEMENTS = `BMX_GROUP;
+  localparam HALF_W = `BMX_DATA_W / 2;
+
+  wire [HALF_W-1:0] nibbles = nibble_half ? word[`BMX_DATA_W-1:HALF_W] : word[HALF_W-1:0];
+
+  integer e;
+
+  // element e is byte e, or nibble e of the selected half, low nibble first
+  always @* begin
+    for (e = 0; e < ELEMENTS; e = e + 1) begin
+      if (!mask[e]) begin
+        codes[8*e+:8] = 8'd0;
+      end else if (mx) begin
+        codes[8*e+:8] = {4'd0, nibbles[4*e+:4]};
+      end else begin
+        codes[8*e+:8] = word[8*e+:8];
+      end
+    end
+  end
+
+endmodule
