@@ -1,0 +1,303 @@
+`include "bmx_defs.vh"
+
+module bmx_agen_store (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                   ctx_valid,
+    input wire [ `BMX_JOB_W-1:0] ctx_job,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the descriptor fields of this walker are kept
+    input wire [`BMX_DESC_W-1:0] ctx_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [  `BMX_JOBS-1:0] poison,
+    input wire                   flush,
+
+    input  wire                       st_valid,
+    output wire                       st_ready,
+    input  wire [     `BMX_JOB_W-1:0] st_job,
+    input  wire [`BMX_TILE_IDX_W-1:0] st_tm,
+    input  wire [`BMX_TILE_IDX_W-1:0] st_tn0,
+    input  wire [                4:0] st_bn,
+
+    output wire                   seg_valid,
+    input  wire                   seg_ready,
+    output wire [ `BMX_JOB_W-1:0] seg_job,
+    output wire [`BMX_ADDR_W-1:0] seg_addr,
+    output wire [           12:0] seg_bytes,
+    output wire [            4:0] seg_row,
+    output wire                   seg_last,
+
+    output wire store_idle
+);
+
+  localparam ADDR_W = `BMX_ADDR_W;
+  localparam DIM_W = `BMX_DIM_W;
+  localparam STRIDE_W = `BMX_STRIDE_W;
+  localparam JOB_W = `BMX_JOB_W;
+  localparam TILE_W = `BMX_TILE_IDX_W;
+  localparam JOBS = `BMX_JOBS;
+  localparam CMD_W = JOB_W + 2 * TILE_W + 5;
+  localparam BYTES_W = 13;
+  localparam OFF_W = TILE_W + 7;
+  localparam [DIM_W-1:0] TILE_ROWS = 16'd32;
+
+  // per-job descriptor fields
+  reg  [   DIM_W-1:0] m_reg                                    [0:JOBS-1];
+  reg  [   DIM_W-1:0] n_reg                                    [0:JOBS-1];
+  reg  [         1:0] size_reg                                 [0:JOBS-1];
+  reg  [  ADDR_W-1:0] c_base_reg                               [0:JOBS-1];
+  reg  [STRIDE_W-1:0] c_stride_reg                             [0:JOBS-1];
+
+  // tile-row pointers: start of the current block row and the row after the last store
+  reg  [  TILE_W-1:0] first_idx_reg                            [0:JOBS-1];
+  reg  [  ADDR_W-1:0] first_ptr_reg                            [0:JOBS-1];
+  reg  [  TILE_W-1:0] end_idx_reg                              [0:JOBS-1];
+  reg  [  ADDR_W-1:0] end_ptr_reg                              [0:JOBS-1];
+  reg  [  TILE_W-1:0] last_idx_reg                             [0:JOBS-1];
+  reg                 returned_reg                             [0:JOBS-1];
+
+  wire [         2:0] ctx_out_fmt = ctx_desc[`BMX_CTL_OUT_FMT];
+  reg  [         1:0] ctx_size;
+
+  // log2 of the output element bytes
+  always @(*) begin
+    case (ctx_out_fmt)
+      `BMX_OUT_FP32, `BMX_OUT_INT32: ctx_size = 2'd2;
+      `BMX_OUT_BF16: ctx_size = 2'd1;
+      default: ctx_size = 2'd0;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (ctx_valid) begin
+      m_reg[ctx_job]        <= ctx_desc[`BMX_DESC_M];
+      n_reg[ctx_job]        <= ctx_desc[`BMX_DESC_N];
+      size_reg[ctx_job]     <= ctx_size;
+      c_base_reg[ctx_job]   <= {ctx_desc[`BMX_DESC_C_HI], ctx_desc[`BMX_DESC_C_LO]};
+      c_stride_reg[ctx_job] <= ctx_desc[`BMX_DESC_C_STRIDE];
+    end
+  end
+
+  // command queue
+  wire             cmd_valid;
+  wire             cmd_pop;
+  wire [CMD_W-1:0] cmd_data;
+
+  bmx_fifo #(
+      .WIDTH(CMD_W),
+      .DEPTH(2),
+      .PTR_W(1)
+  ) u_cmd_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(st_valid),
+      .s_ready(st_ready),
+      .s_data ({st_job, st_tm, st_tn0, st_bn}),
+      .m_valid(cmd_valid),
+      .m_ready(cmd_pop),
+      .m_data (cmd_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // occupancy is not needed
+      .level  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  wire [ JOB_W-1:0] cmd_job;
+  wire [TILE_W-1:0] cmd_tm;
+  wire [TILE_W-1:0] cmd_tn0;
+  wire [       4:0] cmd_bn;
+
+  assign {cmd_job, cmd_tm, cmd_tn0, cmd_bn} = cmd_data;
+
+  // setup: rows, segment bytes and column offset
+  reg                 s1_valid_reg;
+  reg  [   JOB_W-1:0] s1_job_reg;
+  reg  [  TILE_W-1:0] s1_tm_reg;
+  reg  [         5:0] s1_rows_reg;
+  reg  [ BYTES_W-1:0] s1_bytes_reg;
+  reg  [   OFF_W-1:0] s1_col_off_reg;
+  reg  [STRIDE_W-1:0] s1_stride_reg;
+
+  wire [   DIM_W-1:0] cmd_m_left = m_reg[cmd_job] - {cmd_tm, 5'd0};
+  wire [   DIM_W-1:0] cmd_n_left = n_reg[cmd_job] - {cmd_tn0, 5'd0};
+  wire [   DIM_W-1:0] cmd_n_span = {{(DIM_W - 10) {1'b0}}, cmd_bn, 5'd0};
+  wire [         5:0] cmd_rows = (cmd_m_left < TILE_ROWS) ? cmd_m_left[5:0] : 6'd32;
+  wire [         9:0] cmd_cols = (cmd_n_left < cmd_n_span) ? cmd_n_left[9:0] : cmd_n_span[9:0];
+  wire [         1:0] cmd_size = size_reg[cmd_job];
+  wire [ BYTES_W-1:0] cmd_bytes = {3'd0, cmd_cols} << cmd_size;
+  wire [   OFF_W-1:0] cmd_col_off = {2'd0, cmd_tn0, 5'd0} << cmd_size;
+
+  wire                walk_active;
+  wire                s1_take = s1_valid_reg && !walk_active;
+  wire                s1_move = !s1_valid_reg || s1_take || poison[s1_job_reg];
+  wire                cmd_load = cmd_valid && s1_move && !poison[cmd_job];
+  wire                s1_load = s1_take && !poison[s1_job_reg];
+  assign cmd_pop = cmd_valid && (s1_move || poison[cmd_job]);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s1_valid_reg <= 1'b0;
+    end else if (s1_move) begin
+      s1_valid_reg <= cmd_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_load) begin
+      s1_job_reg     <= cmd_job;
+      s1_tm_reg      <= cmd_tm;
+      s1_rows_reg    <= cmd_rows;
+      s1_bytes_reg   <= cmd_bytes;
+      s1_col_off_reg <= cmd_col_off;
+      s1_stride_reg  <= c_stride_reg[cmd_job];
+    end
+  end
+
+  // pointer choice: the next tile row, a return to the block row start, or the C base
+  wire s1_at_end = (s1_tm_reg == end_idx_reg[s1_job_reg]);
+  wire s1_new_row = s1_at_end && returned_reg[s1_job_reg] && (s1_tm_reg == last_idx_reg[s1_job_reg]);
+  wire s1_at_first = (s1_tm_reg == first_idx_reg[s1_job_reg]);
+  wire s1_at_base = (s1_tm_reg == {TILE_W{1'b0}});
+  wire [ADDR_W-1:0] s1_ptr = s1_at_end ? end_ptr_reg[s1_job_reg] :
+      s1_at_first ? first_ptr_reg[s1_job_reg] : c_base_reg[s1_job_reg];
+
+  // segment walker
+  reg walk_active_reg;
+  reg walk_prime_reg;
+  reg [JOB_W-1:0] walk_job_reg;
+  reg [TILE_W-1:0] walk_tm_reg;
+  reg [5:0] walk_rows_reg;
+  reg [4:0] walk_row_reg;
+  reg [BYTES_W-1:0] walk_bytes_reg;
+  reg [OFF_W-1:0] walk_col_off_reg;
+  reg [STRIDE_W-1:0] walk_stride_reg;
+  reg [ADDR_W-1:0] walk_ptr_reg;
+  reg [ADDR_W-1:0] walk_addr_reg;
+
+  reg out_valid_reg;
+  reg [JOB_W-1:0] out_job_reg;
+  reg [ADDR_W-1:0] out_addr_reg;
+  reg [BYTES_W-1:0] out_bytes_reg;
+  reg [4:0] out_row_reg;
+  reg out_last_reg;
+
+  wire out_poisoned = poison[out_job_reg];
+  wire out_free = !out_valid_reg || seg_ready || out_poisoned;
+  wire walk_poisoned = poison[walk_job_reg];
+  wire walk_last = ({1'b0, walk_row_reg} == walk_rows_reg - 6'd1);
+  wire walk_step = walk_active_reg && !walk_prime_reg && !walk_poisoned && out_free;
+  wire [ADDR_W-1:0] walk_stride_ext = {{(ADDR_W - STRIDE_W) {1'b0}}, walk_stride_reg};
+  wire [ADDR_W-1:0] walk_ptr_next = walk_ptr_reg + walk_stride_ext;
+
+  assign walk_active = walk_active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      walk_active_reg <= 1'b0;
+      walk_prime_reg  <= 1'b0;
+    end else if (s1_load) begin
+      walk_active_reg <= 1'b1;
+      walk_prime_reg  <= 1'b1;
+    end else if (walk_active_reg && walk_poisoned) begin
+      walk_active_reg <= 1'b0;
+    end else begin
+      if (walk_prime_reg) begin
+        walk_prime_reg <= 1'b0;
+      end
+      if (walk_step && walk_last) begin
+        walk_active_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_load) begin
+      walk_job_reg     <= s1_job_reg;
+      walk_tm_reg      <= s1_tm_reg;
+      walk_rows_reg    <= s1_rows_reg;
+      walk_row_reg     <= 5'd0;
+      walk_bytes_reg   <= s1_bytes_reg;
+      walk_col_off_reg <= s1_col_off_reg;
+      walk_stride_reg  <= s1_stride_reg;
+      walk_ptr_reg     <= s1_ptr;
+    end else if (walk_prime_reg) begin
+      walk_addr_reg <= walk_ptr_reg + {{(ADDR_W - OFF_W) {1'b0}}, walk_col_off_reg};
+    end else if (walk_step) begin
+      walk_row_reg  <= walk_row_reg + 5'd1;
+      walk_ptr_reg  <= walk_ptr_next;
+      walk_addr_reg <= walk_addr_reg + walk_stride_ext;
+    end
+  end
+
+  // block row tracking
+  always @(posedge clk) begin
+    if (ctx_valid) begin
+      first_idx_reg[ctx_job] <= {TILE_W{1'b0}};
+      first_ptr_reg[ctx_job] <= {ctx_desc[`BMX_DESC_C_HI], ctx_desc[`BMX_DESC_C_LO]};
+      end_idx_reg[ctx_job]   <= {TILE_W{1'b0}};
+      end_ptr_reg[ctx_job]   <= {ctx_desc[`BMX_DESC_C_HI], ctx_desc[`BMX_DESC_C_LO]};
+      last_idx_reg[ctx_job]  <= {TILE_W{1'b0}};
+    end
+    if (s1_load && s1_new_row) begin
+      first_idx_reg[s1_job_reg] <= s1_tm_reg;
+      first_ptr_reg[s1_job_reg] <= s1_ptr;
+    end
+    if (walk_step && walk_last) begin
+      end_idx_reg[walk_job_reg] <= walk_tm_reg + 1'b1;
+      end_ptr_reg[walk_job_reg] <= walk_ptr_next;
+      if (!returned_reg[walk_job_reg]) begin
+        last_idx_reg[walk_job_reg] <= walk_tm_reg + 1'b1;
+      end
+    end
+  end
+
+  integer j;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      for (j = 0; j < JOBS; j = j + 1) begin
+        returned_reg[j] <= 1'b0;
+      end
+    end else begin
+      if (s1_load && s1_new_row) begin
+        returned_reg[s1_job_reg] <= 1'b0;
+      end else if (s1_load && !s1_at_end && (s1_at_first || s1_at_base)) begin
+        returned_reg[s1_job_reg] <= 1'b1;
+      end
+      if (ctx_valid) begin
+        returned_reg[ctx_job] <= 1'b0;
+      end
+    end
+  end
+
+  // segment register
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      out_valid_reg <= 1'b0;
+    end else if (out_free) begin
+      out_valid_reg <= walk_step;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_step) begin
+      out_job_reg   <= walk_job_reg;
+      out_addr_reg  <= walk_addr_reg;
+      out_bytes_reg <= walk_bytes_reg;
+      out_row_reg   <= walk_row_reg;
+      out_last_reg  <= walk_last;
+    end
+  end
+
+  assign seg_valid  = out_valid_reg && !out_poisoned;
+  assign seg_job    = out_job_reg;
+  assign seg_addr   = out_addr_reg;
+  assign seg_bytes  = out_bytes_reg;
+  assign seg_row    = out_row_reg;
+  assign seg_last   = out_last_reg;
+
+  assign store_idle = !cmd_valid && !s1_valid_reg && !walk_active_reg && !out_valid_reg;
+
+endmodule

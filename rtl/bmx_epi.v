@@ -1,0 +1,524 @@
+`include "bmx_defs.vh"
+
+module bmx_epi (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                   ctx_valid,
+    input wire [ `BMX_JOB_W-1:0] ctx_job,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the control word is used
+    input wire [`BMX_DESC_W-1:0] ctx_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [  `BMX_JOBS-1:0] poison,
+    input wire                   flush,
+
+    input  wire                   ep_valid,
+    output wire                   ep_ready,
+    input  wire [ `BMX_JOB_W-1:0] ep_job,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // contexts are chosen by row parity
+    input  wire [            4:0] ep_row,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [            5:0] ep_word,
+    input  wire                   ep_fp,
+    input  wire [`BMX_DATA_W-1:0] ep_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // rows end by their own word count
+    input  wire                   ep_last,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  wire                   seg_valid,
+    output wire                   seg_ready,
+    input  wire [ `BMX_JOB_W-1:0] seg_job,
+    input  wire [`BMX_ADDR_W-1:0] seg_addr,
+    input  wire [           12:0] seg_bytes,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // contexts are chosen by row parity
+    input  wire [            4:0] seg_row,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                   seg_last,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // c input and column vectors are not read yet
+    input wire                        rw_valid,
+    input wire [     `BMX_DEST_W-1:0] rw_dest,
+    input wire [`BMX_DEST_ADDR_W-1:0] rw_addr,
+    input wire [     `BMX_DATA_W-1:0] rw_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output wire                   wq_valid,
+    input  wire                   wq_ready,
+    output wire [`BMX_ADDR_W-1:0] wq_addr,
+    output wire [            3:0] wq_len,
+    output wire [ `BMX_JOB_W-1:0] wq_job,
+    output wire                   wd_valid,
+    input  wire                   wd_ready,
+    output wire [`BMX_DATA_W-1:0] wd_data,
+    output wire [`BMX_STRB_W-1:0] wd_strb,
+    output wire                   wd_last,
+
+    output wire                  st_done,
+    output wire [`BMX_JOB_W-1:0] st_done_job,
+
+    output wire epi_idle
+);
+
+  localparam JOB_W = `BMX_JOB_W;
+  localparam JOBS = `BMX_JOBS;
+  localparam ADDR_W = `BMX_ADDR_W;
+  localparam DATA_W = `BMX_DATA_W;
+  localparam STRB_W = `BMX_STRB_W;
+  localparam ACC_W = `BMX_ACC_W;
+  localparam LANES = DATA_W / ACC_W;
+  localparam SEG_W = JOB_W + ADDR_W + 13 + 1 + 1;
+  localparam WORD_IN_W = JOB_W + 1 + 6 + 1 + DATA_W;
+  localparam CONVERT_LAT = 6;
+  localparam META_W = 1 + 1 + 1 + 1 + LANES + 5 + 2 + JOB_W + 8;
+
+  // per-job epilogue settings
+  reg [2:0] out_fmt_reg[0:JOBS-1];
+  reg relu_reg[0:JOBS-1];
+  reg to_fp_reg[0:JOBS-1];
+  reg [1:0] size_reg[0:JOBS-1];
+
+  wire [2:0] ctx_out_fmt = ctx_desc[`BMX_CTL_OUT_FMT];
+  wire ctx_fp_out = (ctx_out_fmt == `BMX_OUT_FP32) || (ctx_out_fmt == `BMX_OUT_BF16) ||
+      (ctx_out_fmt == `BMX_OUT_E4M3);
+  reg [1:0] ctx_size;
+
+  always @(*) begin
+    case (ctx_out_fmt)
+      `BMX_OUT_FP32, `BMX_OUT_INT32: ctx_size = 2'd2;
+      `BMX_OUT_BF16: ctx_size = 2'd1;
+      default: ctx_size = 2'd0;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (ctx_valid) begin
+      out_fmt_reg[ctx_job] <= ctx_out_fmt;
+      relu_reg[ctx_job]    <= ctx_desc[`BMX_CTL_RELU];
+      to_fp_reg[ctx_job]   <= ctx_fp_out || ctx_desc[`BMX_CTL_COL_SCALE] || ctx_desc[`BMX_CTL_BIAS];
+      size_reg[ctx_job]    <= ctx_size;
+    end
+  end
+
+  // segment queue
+  wire             seg_head_valid;
+  wire             seg_head_pop;
+  wire [SEG_W-1:0] seg_head;
+
+  bmx_fifo #(
+      .WIDTH(SEG_W),
+      .DEPTH(2),
+      .PTR_W(1)
+  ) u_seg_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(seg_valid),
+      .s_ready(seg_ready),
+      .s_data ({seg_job, seg_addr, seg_bytes, seg_row[0], seg_last}),
+      .m_valid(seg_head_valid),
+      .m_ready(seg_head_pop),
+      .m_data (seg_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // occupancy is not needed
+      .level  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  wire [ JOB_W-1:0] sq_job;
+  wire [ADDR_W-1:0] sq_addr;
+  wire [      12:0] sq_bytes;
+  wire              sq_parity;
+  wire              sq_last;
+
+  assign {sq_job, sq_addr, sq_bytes, sq_parity, sq_last} = seg_head;
+
+  // segment shape
+  reg pre_valid_reg;
+  reg [JOB_W-1:0] pre_job_reg;
+  reg [ADDR_W-1:0] pre_addr_reg;
+  reg [ADDR_W-1:0] pre_end_reg;
+  reg pre_ctx_reg;
+  reg pre_last_reg;
+  reg [1:0] pre_size_reg;
+  reg [6:0] pre_beats_reg;
+  reg [5:0] pre_need_reg;
+  reg [5:0] pre_drain_reg;
+  reg [2:0] pre_lanes_reg;
+
+  wire [1:0] sq_size = size_reg[sq_job];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a segment holds at most 512 elements and 65 beats, so the upper bits are zero
+  wire [12:0] sq_elems = sq_bytes >> sq_size;
+  wire [12:0] sq_elem_last = sq_elems - 13'd1;
+  wire [12:0] sq_byte_end = {8'd0, sq_addr[4:0]} + sq_bytes - 13'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire row_room;
+  wire [7:0] row_start;
+  wire pre_poisoned = poison[pre_job_reg];
+  reg ctx_active_reg[0:1];
+  wire pre_go = pre_valid_reg && !pre_poisoned && !ctx_active_reg[pre_ctx_reg] && row_room;
+  wire pre_move = !pre_valid_reg || pre_go || pre_poisoned;
+
+  assign seg_head_pop = seg_head_valid && pre_move;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pre_valid_reg <= 1'b0;
+    end else if (pre_move) begin
+      pre_valid_reg <= seg_head_valid && !poison[sq_job];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seg_head_pop) begin
+      pre_job_reg   <= sq_job;
+      pre_addr_reg  <= sq_addr;
+      pre_end_reg   <= sq_addr + {{(ADDR_W - 13) {1'b0}}, sq_bytes};
+      pre_ctx_reg   <= sq_parity;
+      pre_last_reg  <= sq_last;
+      pre_size_reg  <= sq_size;
+      pre_beats_reg <= sq_byte_end[11:5] + 7'd1;
+      pre_need_reg  <= sq_elem_last[8:3];
+      pre_drain_reg <= {sq_elem_last[8:5], 2'b11};
+      pre_lanes_reg <= sq_elem_last[2:0];
+    end
+  end
+
+  // rows that continue the previous one in memory share bursts
+  reg prev_valid_reg;
+  reg [JOB_W-1:0] prev_job_reg;
+  reg [ADDR_W-1:0] prev_end_reg;
+  reg prev_last_reg;
+
+  wire pre_merge = prev_valid_reg && !prev_last_reg && (prev_job_reg == pre_job_reg) &&
+      (prev_end_reg == pre_addr_reg) && (pre_addr_reg[4:0] == 5'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      prev_valid_reg <= 1'b0;
+    end else if (pre_go) begin
+      prev_valid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pre_go) begin
+      prev_job_reg  <= pre_job_reg;
+      prev_end_reg  <= pre_end_reg;
+      prev_last_reg <= pre_last_reg;
+    end
+  end
+
+  // row contexts, one per row parity
+  reg  [    JOB_W-1:0] ctx_job_reg   [0:1];
+  reg  [          4:0] ctx_offset_reg[0:1];
+  reg  [          1:0] ctx_size_reg  [0:1];
+  reg  [          5:0] ctx_need_reg  [0:1];
+  reg  [          5:0] ctx_drain_reg [0:1];
+  reg  [          2:0] ctx_lanes_reg [0:1];
+  reg  [          7:0] ctx_start_reg [0:1];
+
+  // accumulator words
+  wire                 word_valid;
+  wire                 word_pop;
+  wire [WORD_IN_W-1:0] word_head;
+
+  bmx_fifo #(
+      .WIDTH(WORD_IN_W),
+      .DEPTH(2),
+      .PTR_W(1)
+  ) u_word_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(ep_valid),
+      .s_ready(ep_ready),
+      .s_data ({ep_job, ep_row[0], ep_word, ep_fp, ep_data}),
+      .m_valid(word_valid),
+      .m_ready(word_pop),
+      .m_data (word_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // occupancy is not needed
+      .level  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  wire [ JOB_W-1:0] wh_job;
+  wire              wh_ctx;
+  wire [       5:0] wh_word;
+  wire              wh_fp;
+  wire [DATA_W-1:0] wh_data;
+
+  assign {wh_job, wh_ctx, wh_word, wh_fp, wh_data} = word_head;
+
+  wire wh_poisoned = poison[wh_job];
+  assign word_pop = word_valid && (wh_poisoned || ctx_active_reg[wh_ctx]);
+  wire word_use = word_valid && !wh_poisoned && ctx_active_reg[wh_ctx];
+
+  wire [1:0] wh_size = ctx_size_reg[wh_ctx];
+  wire wh_needed = (wh_word <= ctx_need_reg[wh_ctx]);
+  wire wh_final = (wh_word == ctx_need_reg[wh_ctx]);
+  wire wh_row_end = (wh_word == ctx_drain_reg[wh_ctx]);
+  wire wh_first = (wh_word == 6'd0);
+  reg [4:0] wh_word_offset;
+
+  always @(*) begin
+    case (wh_size)
+      2'd0: wh_word_offset = {wh_word[1:0], 3'd0};
+      2'd1: wh_word_offset = {wh_word[0], 4'd0};
+      default: wh_word_offset = 5'd0;
+    endcase
+  end
+
+  wire [4:0] wh_offset = ctx_offset_reg[wh_ctx] + wh_word_offset;
+  wire [LANES-1:0] wh_lanes = wh_final ? ((8'd2 << ctx_lanes_reg[wh_ctx]) - 8'd1) : {LANES{1'b1}};
+
+  integer c;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      for (c = 0; c < 2; c = c + 1) begin
+        ctx_active_reg[c] <= 1'b0;
+      end
+    end else begin
+      for (c = 0; c < 2; c = c + 1) begin
+        if (pre_go && (pre_ctx_reg == c[0])) begin
+          ctx_active_reg[c] <= 1'b1;
+        end else if (word_use && wh_row_end && (wh_ctx == c[0])) begin
+          ctx_active_reg[c] <= 1'b0;
+        end else if (poison[ctx_job_reg[c]]) begin
+          ctx_active_reg[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pre_go) begin
+      ctx_job_reg[pre_ctx_reg]    <= pre_job_reg;
+      ctx_offset_reg[pre_ctx_reg] <= pre_addr_reg[4:0];
+      ctx_size_reg[pre_ctx_reg]   <= pre_size_reg;
+      ctx_need_reg[pre_ctx_reg]   <= pre_need_reg;
+      ctx_drain_reg[pre_ctx_reg]  <= pre_drain_reg;
+      ctx_lanes_reg[pre_ctx_reg]  <= pre_lanes_reg;
+      ctx_start_reg[pre_ctx_reg]  <= row_start;
+    end
+  end
+
+  // conversion lanes
+  wire [DATA_W-1:0] lane_out;
+
+  genvar l;
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      bmx_epi_convert u_convert (
+          .clk       (clk),
+          .in_value  (wh_data[ACC_W*l+:ACC_W]),
+          .in_fp     (wh_fp),
+          .in_to_fp  (to_fp_reg[wh_job]),
+          .in_out_fmt(out_fmt_reg[wh_job]),
+          .in_relu   (relu_reg[wh_job]),
+          .out_value (lane_out[ACC_W*l+:ACC_W])
+      );
+    end
+  endgenerate
+
+  // word bookkeeping alongside the lanes
+  reg [META_W-1:0] meta_reg[0:CONVERT_LAT-1];
+  wire [META_W-1:0] meta_in = {
+    word_use && wh_needed,
+    wh_ctx,
+    wh_first,
+    wh_final,
+    wh_lanes,
+    wh_offset,
+    wh_size,
+    wh_job,
+    ctx_start_reg[wh_ctx]
+  };
+  integer k;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      for (k = 0; k < CONVERT_LAT; k = k + 1) begin
+        meta_reg[k] <= {META_W{1'b0}};
+      end
+    end else begin
+      meta_reg[0] <= meta_in;
+      for (k = 1; k < CONVERT_LAT; k = k + 1) begin
+        meta_reg[k] <= meta_reg[k-1];
+      end
+    end
+  end
+
+  wire             cv_valid;
+  wire             cv_ctx;
+  wire             cv_first;
+  wire             cv_final;
+  wire [LANES-1:0] cv_lanes;
+  wire [      4:0] cv_offset;
+  wire [      1:0] cv_size;
+  wire [JOB_W-1:0] cv_job;
+  wire [      7:0] cv_start;
+
+  assign {cv_valid, cv_ctx, cv_first, cv_final, cv_lanes, cv_offset, cv_size, cv_job,
+          cv_start} = meta_reg[CONVERT_LAT-1];
+
+  // byte packing and alignment to the beat grid
+  reg [DATA_W-1:0] cv_bytes;
+  reg [STRB_W-1:0] cv_mask;
+  integer e;
+
+  always @(*) begin
+    cv_bytes = {DATA_W{1'b0}};
+    cv_mask  = {STRB_W{1'b0}};
+    for (e = 0; e < LANES; e = e + 1) begin
+      case (cv_size)
+        2'd0: begin
+          cv_bytes[8*e+:8] = lane_out[ACC_W*e+:8];
+          cv_mask[e]       = cv_lanes[e];
+        end
+        2'd1: begin
+          cv_bytes[16*e+:16] = lane_out[ACC_W*e+:16];
+          cv_mask[2*e+:2]    = {2{cv_lanes[e]}};
+        end
+        default: begin
+          cv_bytes[32*e+:32] = lane_out[ACC_W*e+:32];
+          cv_mask[4*e+:4]    = {4{cv_lanes[e]}};
+        end
+      endcase
+    end
+  end
+
+  wire [2*DATA_W-1:0] cv_window = {{DATA_W{1'b0}}, cv_bytes} << {cv_offset, 3'd0};
+  wire [2*STRB_W-1:0] cv_window_mask = {{STRB_W{1'b0}}, cv_mask} << cv_offset;
+  wire                cv_cross = ({1'b0, cv_offset} + (6'd8 << cv_size)) > 6'd31;
+
+  reg                 pk_valid_reg;
+  reg                 pk_ctx_reg;
+  reg                 pk_first_reg;
+  reg                 pk_final_reg;
+  reg                 pk_cross_reg;
+  reg  [   JOB_W-1:0] pk_job_reg;
+  reg  [         7:0] pk_start_reg;
+  reg  [2*DATA_W-1:0] pk_window_reg;
+  reg  [2*STRB_W-1:0] pk_mask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pk_valid_reg <= 1'b0;
+    end else begin
+      pk_valid_reg <= cv_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    pk_ctx_reg    <= cv_ctx;
+    pk_first_reg  <= cv_first;
+    pk_final_reg  <= cv_final;
+    pk_cross_reg  <= cv_cross;
+    pk_job_reg    <= cv_job;
+    pk_start_reg  <= cv_start;
+    pk_window_reg <= cv_window;
+    pk_mask_reg   <= cv_window_mask;
+  end
+
+  // beat assembly, one partial beat per context
+  reg [DATA_W-1:0] asm_data_reg[0:1];
+  reg [STRB_W-1:0] asm_strb_reg[0:1];
+  reg [7:0] asm_slot_reg[0:1];
+
+  wire [DATA_W-1:0] pk_base_data = pk_first_reg ? {DATA_W{1'b0}} : asm_data_reg[pk_ctx_reg];
+  wire [STRB_W-1:0] pk_base_strb = pk_first_reg ? {STRB_W{1'b0}} : asm_strb_reg[pk_ctx_reg];
+  wire [7:0] pk_slot = pk_first_reg ? pk_start_reg : asm_slot_reg[pk_ctx_reg];
+  wire [STRB_W-1:0] pk_low_mask = pk_mask_reg[STRB_W-1:0];
+  wire [STRB_W-1:0] pk_high_mask = pk_mask_reg[2*STRB_W-1:STRB_W];
+  reg [DATA_W-1:0] pk_merged;
+  integer n;
+
+  always @(*) begin
+    for (n = 0; n < STRB_W; n = n + 1) begin
+      pk_merged[8*n+:8] = pk_low_mask[n] ? pk_window_reg[8*n+:8] : pk_base_data[8*n+:8];
+    end
+  end
+
+  wire pk_live = pk_valid_reg && !poison[pk_job_reg];
+  wire pk_write = pk_live && (pk_final_reg || pk_cross_reg);
+  wire pk_spill = pk_live && pk_final_reg && (pk_high_mask != {STRB_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (pk_live && !pk_final_reg) begin
+      if (pk_cross_reg) begin
+        asm_data_reg[pk_ctx_reg] <= pk_window_reg[2*DATA_W-1:DATA_W];
+        asm_strb_reg[pk_ctx_reg] <= pk_high_mask;
+        asm_slot_reg[pk_ctx_reg] <= pk_slot + 8'd1;
+      end else begin
+        asm_data_reg[pk_ctx_reg] <= pk_merged;
+        asm_strb_reg[pk_ctx_reg] <= pk_base_strb | pk_low_mask;
+        asm_slot_reg[pk_ctx_reg] <= pk_slot;
+      end
+    end
+  end
+
+  // staging and bursts
+  wire burst_idle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // free space is observed by the bound checker
+  wire [8:0] free_beats;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bmx_epi_burst u_burst (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .poison     (poison),
+      .flush      (flush),
+      .row_push   (pre_go),
+      .row_job    (pre_job_reg),
+      .row_beat   (pre_addr_reg[ADDR_W-1:5]),
+      .row_beats  (pre_beats_reg),
+      .row_last   (pre_last_reg),
+      .row_merge  (pre_merge),
+      .row_room   (row_room),
+      .row_start  (row_start),
+      .free_beats (free_beats),
+      .first_en   (pk_write),
+      .first_slot (pk_slot),
+      .first_data (pk_merged),
+      .first_strb (pk_base_strb | pk_low_mask),
+      .second_en  (pk_spill),
+      .second_data(pk_window_reg[2*DATA_W-1:DATA_W]),
+      .second_strb(pk_high_mask),
+      .wq_valid   (wq_valid),
+      .wq_ready   (wq_ready),
+      .wq_addr    (wq_addr),
+      .wq_len     (wq_len),
+      .wq_job     (wq_job),
+      .wd_valid   (wd_valid),
+      .wd_ready   (wd_ready),
+      .wd_data    (wd_data),
+      .wd_strb    (wd_strb),
+      .wd_last    (wd_last),
+      .st_done    (st_done),
+      .st_done_job(st_done_job),
+      .burst_idle (burst_idle)
+  );
+
+  reg pipe_busy;
+
+  always @(*) begin
+    pipe_busy = pk_valid_reg;
+    for (k = 0; k < CONVERT_LAT; k = k + 1) begin
+      pipe_busy = pipe_busy || meta_reg[k][META_W-1];
+    end
+  end
+
+  assign epi_idle = !seg_head_valid && !pre_valid_reg && !word_valid && !ctx_active_reg[0] &&
+      !ctx_active_reg[1] && !pipe_busy && burst_idle;
+
+endmodule

@@ -1,0 +1,409 @@
+`include "bmx_defs.vh"
+
+module bmx_epi_burst (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`BMX_JOBS-1:0] poison,
+    input wire                 flush,
+
+    // rows in segment order, each with its staging space reserved
+    input  wire                   row_push,
+    input  wire [ `BMX_JOB_W-1:0] row_job,
+    input  wire [`BMX_ADDR_W-6:0] row_beat,
+    input  wire [            6:0] row_beats,
+    input  wire                   row_last,
+    input  wire                   row_merge,
+    output wire                   row_room,
+    output wire [            7:0] row_start,
+    output wire [            8:0] free_beats,
+
+    // completed beats, two per cycle at most, on consecutive slots
+    input wire                   first_en,
+    input wire [            7:0] first_slot,
+    input wire [`BMX_DATA_W-1:0] first_data,
+    input wire [`BMX_STRB_W-1:0] first_strb,
+    input wire                   second_en,
+    input wire [`BMX_DATA_W-1:0] second_data,
+    input wire [`BMX_STRB_W-1:0] second_strb,
+
+    output wire                   wq_valid,
+    input  wire                   wq_ready,
+    output wire [`BMX_ADDR_W-1:0] wq_addr,
+    output wire [            3:0] wq_len,
+    output wire [ `BMX_JOB_W-1:0] wq_job,
+    output wire                   wd_valid,
+    input  wire                   wd_ready,
+    output wire [`BMX_DATA_W-1:0] wd_data,
+    output wire [`BMX_STRB_W-1:0] wd_strb,
+    output wire                   wd_last,
+
+    output wire                  st_done,
+    output wire [`BMX_JOB_W-1:0] st_done_job,
+
+    output wire burst_idle
+);
+
+  localparam JOB_W = `BMX_JOB_W;
+  localparam DATA_W = `BMX_DATA_W;
+  localparam STRB_W = `BMX_STRB_W;
+  localparam BEAT_W = `BMX_ADDR_W - 5;
+  localparam SLOTS = 256;
+  localparam SLOT_W = 8;
+  localparam BANK_WORDS = 128;
+  localparam BANK_AW = 7;
+  localparam ENTRY_W = DATA_W + STRB_W;
+  localparam ROW_W = JOB_W + BEAT_W + 7 + 1 + 1;
+  localparam HEAD_W = 1 + BEAT_W + 8 + JOB_W + 1;
+  localparam DATA_Q_W = 1 + 8;
+  localparam OUT_W = ENTRY_W + 1;
+  localparam [4:0] MAX_BEATS = 5'd16;
+  localparam [6:0] PAGE_LAST = 7'h7F;
+
+  // staging space
+  reg  [SLOT_W:0] alloc_reg;
+  reg  [SLOT_W:0] read_ptr_reg;
+  wire [SLOT_W:0] used = alloc_reg - read_ptr_reg;
+  wire [SLOT_W:0] space = SLOTS[SLOT_W:0] - used;
+
+  wire            row_fifo_ready;
+
+  assign row_room   = row_fifo_ready && (space >= {2'd0, row_beats});
+  assign row_start  = alloc_reg[SLOT_W-1:0];
+  assign free_beats = space;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      alloc_reg <= {(SLOT_W + 1) {1'b0}};
+    end else if (row_push) begin
+      alloc_reg <= alloc_reg + {2'd0, row_beats};
+    end
+  end
+
+  // row queue
+  wire             next_valid;
+  wire             next_pop;
+  wire [ROW_W-1:0] next_data;
+
+  bmx_fifo #(
+      .WIDTH(ROW_W),
+      .DEPTH(8),
+      .PTR_W(3)
+  ) u_row_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(row_push),
+      .s_ready(row_fifo_ready),
+      .s_data ({row_job, row_beat, row_beats, row_last, row_merge}),
+      .m_valid(next_valid),
+      .m_ready(next_pop),
+      .m_data (next_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // occupancy is not needed
+      .level  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  wire [ JOB_W-1:0] next_job;
+  wire [BEAT_W-1:0] next_addr;
+  wire [       6:0] next_beats;
+  wire              next_last;
+  wire              next_merge;
+
+  assign {next_job, next_addr, next_beats, next_last, next_merge} = next_data;
+
+  // beats present in staging
+  reg [SLOTS-1:0] present_reg;
+
+  // burst walker
+  reg row_active_reg;
+  reg [JOB_W-1:0] row_job_reg;
+  reg [BEAT_W-1:0] row_addr_reg;
+  reg [6:0] row_left_reg;
+  reg row_last_reg;
+  reg open_reg;
+  reg [BEAT_W-1:0] open_addr_reg;
+  reg [4:0] open_len_reg;
+  reg [SLOT_W-1:0] walk_slot_reg;
+
+  wire head_ready;
+  wire row_poisoned = row_active_reg && poison[row_job_reg];
+  wire walk_drop = row_poisoned && head_ready;
+  wire walk_take = row_active_reg && !row_poisoned && head_ready && present_reg[walk_slot_reg];
+  wire row_end = (row_left_reg == 7'd1);
+  wire merge_next = !row_last_reg && next_valid && next_merge;
+  wire [4:0] take_len = open_reg ? (open_len_reg + 5'd1) : 5'd1;
+  wire [BEAT_W-1:0] take_start = open_reg ? open_addr_reg : row_addr_reg;
+  wire              take_close = (take_len == MAX_BEATS) || (row_addr_reg[6:0] == PAGE_LAST) ||
+      (row_end && !merge_next);
+  wire row_done = walk_drop || (walk_take && row_end);
+  wire row_load = next_valid && (!row_active_reg || row_done);
+  wire [7:0] drop_count = (open_reg ? {3'd0, open_len_reg} : 8'd0) + {1'b0, row_left_reg};
+
+  assign next_pop = row_load;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      row_active_reg <= 1'b0;
+      open_reg       <= 1'b0;
+      walk_slot_reg  <= {SLOT_W{1'b0}};
+    end else begin
+      if (row_load) begin
+        row_active_reg <= 1'b1;
+      end else if (row_done) begin
+        row_active_reg <= 1'b0;
+      end
+      if (walk_drop) begin
+        open_reg      <= 1'b0;
+        walk_slot_reg <= walk_slot_reg + {1'b0, row_left_reg};
+      end else if (walk_take) begin
+        open_reg      <= !take_close;
+        walk_slot_reg <= walk_slot_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (row_load) begin
+      row_job_reg  <= next_job;
+      row_addr_reg <= next_addr;
+      row_left_reg <= next_beats;
+      row_last_reg <= next_last;
+    end else if (walk_take) begin
+      row_addr_reg <= row_addr_reg + 1'b1;
+      row_left_reg <= row_left_reg - 1'b1;
+    end
+    if (walk_take && !take_close) begin
+      open_addr_reg <= take_start;
+      open_len_reg  <= take_len;
+    end
+  end
+
+  // burst headers and drops in staging order
+  wire head_push = walk_drop || (walk_take && take_close);
+  wire [HEAD_W-1:0] head_in = walk_drop ? {1'b1, take_start, drop_count, row_job_reg, 1'b0} :
+      {1'b0, take_start, 3'd0, take_len, row_job_reg, row_end && row_last_reg};
+  wire head_valid;
+  wire head_pop;
+  wire [HEAD_W-1:0] head_data;
+
+  bmx_fifo #(
+      .WIDTH(HEAD_W),
+      .DEPTH(4),
+      .PTR_W(2)
+  ) u_head_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(head_push),
+      .s_ready(head_ready),
+      .s_data (head_in),
+      .m_valid(head_valid),
+      .m_ready(head_pop),
+      .m_data (head_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // occupancy is not needed
+      .level  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  wire              head_drop;
+  wire [BEAT_W-1:0] head_addr;
+  wire [       7:0] head_count;
+  wire [ JOB_W-1:0] head_job;
+  wire              head_store_last;
+
+  assign {head_drop, head_addr, head_count, head_job, head_store_last} = head_data;
+
+  wire data_q_ready;
+  wire head_discard = head_valid && (head_drop || poison[head_job]);
+  wire head_offer = head_valid && !head_discard && data_q_ready;
+  wire head_accept = head_offer && wq_ready;
+
+  assign head_pop = (head_discard && data_q_ready) || head_accept;
+
+  reg             done_reg;
+  reg [JOB_W-1:0] done_job_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      done_reg <= 1'b0;
+    end else begin
+      done_reg <= head_accept && head_store_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_accept) begin
+      done_job_reg <= head_job;
+    end
+  end
+
+  // beats released to the port or dropped
+  wire                data_valid;
+  wire                data_pop;
+  wire [DATA_Q_W-1:0] data_entry;
+
+  bmx_fifo #(
+      .WIDTH(DATA_Q_W),
+      .DEPTH(4),
+      .PTR_W(2)
+  ) u_data_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(head_pop),
+      .s_ready(data_q_ready),
+      .s_data ({head_discard, head_count}),
+      .m_valid(data_valid),
+      .m_ready(data_pop),
+      .m_data (data_entry),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // occupancy is not needed
+      .level  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // beat sender
+  reg        send_active_reg;
+  reg        send_drop_reg;
+  reg  [7:0] send_left_reg;
+  reg        read_pending_reg;
+  reg        read_bank_reg;
+  reg        read_last_reg;
+
+  wire [2:0] out_level;
+  wire       credit = ({1'b0, out_level} + {3'd0, read_pending_reg}) < 4'd4;
+  wire       send_step = send_active_reg && (send_drop_reg || credit);
+  wire       send_read = send_step && !send_drop_reg;
+  wire       send_end = send_step && (send_left_reg == 8'd1);
+
+  assign data_pop = data_valid && (!send_active_reg || send_end);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      send_active_reg  <= 1'b0;
+      read_ptr_reg     <= {(SLOT_W + 1) {1'b0}};
+      read_pending_reg <= 1'b0;
+    end else begin
+      if (data_pop) begin
+        send_active_reg <= 1'b1;
+      end else if (send_end) begin
+        send_active_reg <= 1'b0;
+      end
+      if (send_step) begin
+        read_ptr_reg <= read_ptr_reg + 1'b1;
+      end
+      read_pending_reg <= send_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (data_pop) begin
+      {send_drop_reg, send_left_reg} <= data_entry;
+    end else if (send_step) begin
+      send_left_reg <= send_left_reg - 1'b1;
+    end
+    if (send_read) begin
+      read_bank_reg <= read_ptr_reg[0];
+      read_last_reg <= (send_left_reg == 8'd1);
+    end
+  end
+
+  // presence of each staged beat
+  wire [SLOT_W-1:0] second_slot = first_slot + 1'b1;
+  wire [SLOT_W-1:0] read_slot = read_ptr_reg[SLOT_W-1:0];
+  integer s;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      present_reg <= {SLOTS{1'b0}};
+    end else begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if ((first_en && (first_slot == s[SLOT_W-1:0])) ||
+            (second_en && (second_slot == s[SLOT_W-1:0]))) begin
+          present_reg[s] <= 1'b1;
+        end else if (send_step && (read_slot == s[SLOT_W-1:0])) begin
+          present_reg[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // staging banks, even and odd slots
+  wire even_from_first = !first_slot[0];
+  wire even_en = even_from_first ? first_en : second_en;
+  wire odd_en = even_from_first ? second_en : first_en;
+  wire [BANK_AW-1:0] even_addr = even_from_first ? first_slot[SLOT_W-1:1] : second_slot[SLOT_W-1:1];
+  wire [BANK_AW-1:0] odd_addr = even_from_first ? second_slot[SLOT_W-1:1] : first_slot[SLOT_W-1:1];
+  wire [ENTRY_W-1:0] first_entry = {first_strb, first_data};
+  wire [ENTRY_W-1:0] second_entry = {second_strb, second_data};
+  wire [ENTRY_W-1:0] even_rd_data;
+  wire [ENTRY_W-1:0] odd_rd_data;
+
+  bmx_ram_1r1w #(
+      .WORDS (BANK_WORDS),
+      .WIDTH (ENTRY_W),
+      .ADDR_W(BANK_AW)
+  ) u_even_ram (
+      .clk    (clk),
+      .wr_en  (even_en),
+      .wr_addr(even_addr),
+      .wr_data(even_from_first ? first_entry : second_entry),
+      .rd_en  (send_read && !read_ptr_reg[0]),
+      .rd_addr(read_ptr_reg[SLOT_W-1:1]),
+      .rd_data(even_rd_data)
+  );
+
+  bmx_ram_1r1w #(
+      .WORDS (BANK_WORDS),
+      .WIDTH (ENTRY_W),
+      .ADDR_W(BANK_AW)
+  ) u_odd_ram (
+      .clk    (clk),
+      .wr_en  (odd_en),
+      .wr_addr(odd_addr),
+      .wr_data(even_from_first ? second_entry : first_entry),
+      .rd_en  (send_read && read_ptr_reg[0]),
+      .rd_addr(read_ptr_reg[SLOT_W-1:1]),
+      .rd_data(odd_rd_data)
+  );
+
+  // beat output queue
+  wire [  OUT_W-1:0] out_data;
+  wire [ENTRY_W-1:0] read_entry = read_bank_reg ? odd_rd_data : even_rd_data;
+
+  bmx_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(4),
+      .PTR_W(2)
+  ) u_out_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(read_pending_reg),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // reads are issued against the level, so there is always room
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .s_data ({read_last_reg, read_entry}),
+      .m_valid(wd_valid),
+      .m_ready(wd_ready),
+      .m_data (out_data),
+      .level  (out_level)
+  );
+
+  assign {wd_last, wd_strb, wd_data} = out_data;
+
+  assign wq_valid = head_offer;
+  assign wq_addr = {head_addr, 5'd0};
+  assign wq_len = head_count[3:0] - 4'd1;
+  assign wq_job = head_job;
+  assign st_done = done_reg;
+  assign st_done_job = done_job_reg;
+
+  assign burst_idle = !next_valid && !row_active_reg && !open_reg && !head_valid && !data_valid &&
+      !send_active_reg && !read_pending_reg && !wd_valid && (used == {(SLOT_W + 1) {1'b0}});
+
+endmodule
