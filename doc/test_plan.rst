@@ -1,0 +1,257 @@
+Test plan
+=========
+
+The top-level testbench drives ``bmx_top`` through its two ports and
+nothing else. Software is modelled by a register driver that writes
+descriptors into memory and rings the doorbell, and memory by an AXI4 slave
+model that holds every byte as a sparse array. Expected results come from a
+transaction-level reference model written from the interface specification,
+and a NumPy script recomputes every job in float64 as an independent check.
+The testbench is class-based SystemVerilog under Verilator with no
+methodology library.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - File
+     - Role
+   * - Top level
+     - ``dv/tb/tb_top.sv``
+     - Clock, synchronous reset, ``bmx_top``, cycle watchdog, reset-state
+       checks on every output, ``+TEST`` and ``+SEED`` selection
+   * - Memory image
+     - ``mem_image.svh``
+     - Sparse byte store. A byte never written reads as a hash of its
+       address, so padding that leaks into a result is visible.
+   * - AXI4 memory model
+     - ``axi_memory.svh``
+     - Read and write latency, random ready and valid stalls per channel,
+       read responses reordered across IDs and interleaved beat by beat,
+       SLVERR or DECERR by address range, protocol checks, a count of every
+       byte written and a log of every burst
+   * - Register driver
+     - ``axil_driver.svh``
+     - Single-beat AXI4-Lite reads and writes, with the write data
+       sometimes offered a few cycles after the address
+   * - Job and job builder
+     - ``job.svh``, ``job_builder.svh``
+     - Descriptor fields, packing and unpacking, operand placement at chosen
+       strides and offsets, random operands in each format
+   * - Reference model
+     - ``ref_model.svh``
+     - Validation codes, element decoding, exact group sums, FP32 rounding
+       and accumulation, the epilogue and every output conversion
+   * - Scoreboard
+     - ``scoreboard.svh``
+     - Every element of C, every completion record, write counts per byte,
+       completion ordering
+   * - Environment
+     - ``env.svh``
+     - Ring setup, submission, completion handling through ``irq``,
+       ``IRQ_STATUS`` and ``RING_HEAD``, halt and resume, end-of-test checks
+   * - Tests
+     - ``test_*.svh``
+     - One class per scenario, selected by name in ``test_select.svh``
+   * - Float64 check
+     - ``dv/scripts/check_float64.py``
+     - Reads each job's inputs and C as dumped by the testbench and
+       recomputes the job with NumPy and ml-dtypes
+
+Running
+-------
+
+``dv/scripts/run_tests.sh BUILD_DIR [LIST] [JOBS]`` builds the testbench once
+with ``--binary --timing --assert`` and runs every line of the list (a test name
+and a seed). Each test runs from random initial state
+(``+verilator+rand+reset+2``) and dumps its jobs for the float64 check, which
+must also pass. The last line of the output is ``N passed, N failed``, and
+the script exits non-zero on any failure. ``RTL_FILES`` overrides the design
+file list, which is otherwise ``rtl/bmx.f`` or every ``rtl/*.v``. The binary
+takes ``+MAX_CYCLES=N`` to change the watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - List
+     - Contents
+   * - ``dv/tests/cases/regress.list``
+     - INT8 jobs through the ring, the per-landing suite
+   * - ``dv/tests/cases/pending.list``
+     - Tests of features that are still being built (errors, reset under
+       traffic, backpressure, transposed operands, floating-point formats,
+       epilogue)
+   * - ``dv/tests/cases/perf.list``
+     - The utilization runs at M = N = 512 and K = 1,024
+
+Checks
+------
+
+Every test ends with the engine idle, ``RING_HEAD`` and ``JOB_COUNT``
+equal to the software view, ``irq`` low after ``IRQ_STATUS`` is cleared and
+no AXI transaction outstanding. The following checks run in every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - Every byte of C equals the reference model, for every element
+     - Scoreboard, when the job's record is seen
+   * - Every owned byte of C is written exactly once per good job and at
+       most once for a failed or interrupted job. No byte outside C and the
+       completion ring is written.
+     - Scoreboard, at the end, from the write count of every byte
+   * - Each completion record holds its index, code, valid bit and
+       ``JOB_COUNT``, and the rest is zero
+     - Scoreboard
+   * - A record is issued only after every C write of its job has its
+       response, and a job touches C only after the previous record's
+       response
+     - Scoreboard, from the burst log
+   * - A malformed job reads and writes nothing at its bases
+     - Scoreboard, from the burst log
+   * - ``irq`` is high only with a bit set in ``IRQ_STATUS``, and an error
+       record comes with ``IRQ_STATUS.error``, ``STATUS.halted``, the error
+       code and ``ERROR_INFO``
+     - Environment
+   * - Bursts are INCR, size 5, 1 to 16 beats, 32-byte aligned, within
+       4 KiB, with cache ``0011`` and prot ``000``
+     - Memory model
+   * - At most 64 reads, 4 per ID and 8 writes outstanding, ``awid`` is 0,
+       each write burst has as many beats as its AW says
+     - Memory model
+   * - Valid stays high and the payload stable until ready, and ``wvalid``
+       stays high from the first to the last beat of a burst
+     - Memory model
+   * - Every valid and ready output and ``irq`` are low during reset, and
+       ``rready`` is never low two cycles in a row
+     - Top level
+   * - INT8 results match an exact integer computation, floating-point
+       results stay within the bound of the interface specification, and
+       NaN and saturation codes are exact
+     - Float64 check
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+   * - ``int8_32``, ``int8_64``, ``int8_96x160x320``
+     - One INT8 job with natural layouts and INT32 output
+   * - ``int8_edges``
+     - Every combination of M, N and K from 1, 31 and 33, in queues of eight
+   * - ``int8_odd_strides``
+     - K = 33 and N = 33 at strides of 33 and 35, odd C strides, so that one
+       beat completes two words of one short row
+   * - ``int8_unaligned``
+     - Operand and C bases at random byte offsets, strides that are not a
+       multiple of 32
+   * - ``int8_random``
+     - Random shapes, strides, offsets, fences and INT32 or INT8 output,
+       with random latency and jitter
+   * - ``ring_wrap``
+     - An 8-entry ring filled across its end and to capacity, and a tail
+       written twice while jobs run
+   * - ``malformed``
+     - Every validation code, behind a running job and with jobs behind
+       it, then resume. A descriptor with two faults gets the first code.
+   * - ``ring_setup``
+     - Idle-only registers refused with SLVERR while busy, then a second
+       ring set up without reset starts at entry 0
+   * - ``latency``
+     - Dense 32×32×32 INT8, INT32 output, 200-cycle reads and 50-cycle write
+       responses, timed from the ``RING_TAIL`` write to ``irq``. Prints
+       ``LATENCY`` and fails above 900 cycles.
+   * - ``utilization``, ``utilization_bf16``, ``utilization_e4m3``,
+       ``utilization_mxfp4``
+     - M = N = 512, K = 1,024, 200-cycle reads and 50-cycle write responses,
+       timed from the ``RING_TAIL`` write to the last completion. Prints
+       ``UTILIZATION`` and fails below 85% (80% for MXFP4 with B transposed
+       under 10% random ready deassertion). ``utilization`` uses INT32
+       output until BF16 is available.
+   * - ``axi_read_error``, ``axi_write_error``, ``descriptor_read_error``
+     - SLVERR or DECERR on an operand read in the second panel, on a C
+       write or on a descriptor read of the second of four jobs. The first
+       job completes, the failed job gets its error record, the last two are
+       discarded and run after the resume, and a clean queue follows.
+   * - ``reset_traffic``
+     - Reset at three points of a four-job queue, a register read in the
+       first cycle after reset, reset values, no traffic while disabled, and
+       a clean queue afterwards
+   * - ``ready_random``
+     - Random INT8 queues under 10% random deassertion of every ready and
+       valid of the memory model
+   * - ``int8_transposed``, ``int8_random_transposed``
+     - Transposed A and B, including a transposed A with 256-byte rows,
+       which would put every row in one bank without the skew
+   * - ``fp8_e4m3``
+     - E4M3 jobs with partial groups and NaN operands in one row and one
+       column
+   * - ``fp8_e5m2``
+     - Infinity times zero, infinities of both signs in one group and in
+       different groups, a NaN operand, and tiny products that are
+       truncated toward minus infinity
+   * - ``mxfp4``
+     - Partial MX groups, B transposed, a NaN scale on each operand, and
+       the smallest and largest scales
+   * - ``epilogue``
+     - Every output format from INT8, E4M3 and MXFP4 inputs with ReLU, C
+       input, column scale and bias, and an INT32 C input that saturates
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Tests
+   * - K, M and N of 1, 31 and 33, and a partial MX group
+     - ``int8_edges``, ``mxfp4``
+   * - Two words of one short row completed by one beat
+     - ``int8_odd_strides``
+   * - A transposed stride that maps every row to one bank without skew
+     - ``int8_transposed``
+   * - Read data of different IDs interleaved beat by beat, and 64 reads
+       outstanding
+     - every test (the memory model reorders by default)
+   * - A row split at a 4 KiB boundary
+     - ``int8_unaligned``, ``int8_random``
+   * - Write data offered before its address
+     - every test that writes C
+   * - Ring wrap, a full ring, and a tail written while jobs run
+     - ``ring_wrap``
+   * - Each validation code, each AXI error source and each response type
+     - ``malformed``, ``axi_read_error``, ``axi_write_error``,
+       ``descriptor_read_error``
+   * - E5M2 infinity, E4M3 NaN and an E8M0 NaN scale
+     - ``fp8_e5m2``, ``fp8_e4m3``, ``mxfp4``
+   * - Reset with reads, writes and records in flight
+     - ``reset_traffic``
+
+The cover points are reached by construction and are not yet collected as
+coverage data.
+
+Readings of the specification
+-----------------------------
+
+The reference model takes the following readings where the interface
+specification leaves room.
+
+* An INT32 C input added to an FP32 value is converted to FP32 with round
+  to nearest even, because not every INT32 is exact in FP32.
+* A negative value that rounds to zero in E4M3 output keeps its sign
+  (0x80), as IEEE 754 does for the other floating-point formats.
+* The latency is counted from the cycle in which both the address and
+  the data of the ``RING_TAIL`` write have been accepted to the first cycle
+  in which ``irq`` is seen high. The utilization uses the same start and
+  the ``irq`` of the last completion as its end.
+* A write burst that gets an error response is taken not to change
+  memory. Its bytes still count as written by the engine.

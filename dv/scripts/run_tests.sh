@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# usage: run_tests.sh [build dir] [case list] [build jobs]
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=$(mkdir -p "${1:-$root/build/tests}" && cd "${1:-$root/build/tests}" && pwd)
+cases=${2:-$root/dv/tests/cases/regress.list}
+jobs=${3:-2}
+
+# design files: an explicit list, the shipped .f list, or every unit
+if [ -n "${RTL_FILES:-}" ]; then
+  rtl=$RTL_FILES
+elif [ -f "$root/rtl/bmx.f" ]; then
+  rtl=$(sed -e 's/#.*//' -e "s|^rtl/|$root/rtl/|" "$root/rtl/bmx.f" | grep -v -e '^ *$' -e '^+incdir' -e '^-I')
+else
+  rtl=$(ls "$root"/rtl/*.v)
+fi
+checkers=$(ls "$root"/dv/checkers/*.sv 2>/dev/null || true)
+tb="$root/dv/tb"
+
+if ! verilator --binary --timing --assert -j "$jobs" --top-module tb_top \
+  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+  -I"$root/rtl/include" -I"$tb" -Mdir "$build/obj" -o Vtb_top \
+  "$tb/bmx_tb_pkg.sv" "$tb/bmx_axi_if.sv" "$tb/bmx_axil_if.sv" $rtl $checkers "$tb/tb_top.sv" \
+  >"$build/build.log" 2>&1; then
+  tail -n 30 "$build/build.log"
+  echo "build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+passed=0
+failed=0
+while read -r name seed _; do
+  case "$name" in '' | '#'*) continue ;; esac
+  run="$build/$name.$seed"
+  rm -rf "$run"
+  mkdir -p "$run/dump"
+  start=$(date +%s)
+  status=FAIL
+  if timeout "${TEST_TIMEOUT:-3600}" "$build/obj/Vtb_top" +TEST="$name" +SEED="$seed" \
+    +DUMP="$run/dump" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$run/log" 2>&1 &&
+    grep -q '^TEST PASSED' "$run/log" &&
+    python3 "$root/dv/scripts/check_float64.py" "$run/dump" >>"$run/log" 2>&1; then
+    status=PASS
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  figures=$(grep -h -e '^LATENCY' -e '^UTILIZATION' "$run/log" | tr '\n' ' ')
+  echo "$status $name $seed ($(($(date +%s) - start)) s) $figures"
+  if [ "$status" = FAIL ]; then
+    grep -m 5 -e 'ERROR' -e 'TEST FAILED' -e '%Error' -e 'MISMATCH' "$run/log" | sed 's/^/    /'
+  fi
+done <"$cases"
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

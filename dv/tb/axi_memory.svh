@@ -1,0 +1,409 @@
+class axi_memory;
+  virtual bmx_axi_if vif;
+  virtual bmx_axil_if sys;
+  mem_image image;
+
+  // every byte the engine wrote, and how often
+  int unsigned write_count[longint unsigned];
+  int unsigned read_count[longint unsigned];
+  bit count_reads = 1;
+
+  // timing and backpressure
+  int read_latency = 20;
+  int write_latency = 10;
+  int read_jitter = 4;
+  int arready_stall_percent = 0;
+  int awready_stall_percent = 0;
+  int wready_stall_percent = 0;
+  int rvalid_stall_percent = 0;
+  int bvalid_stall_percent = 0;
+  bit reorder = 1;
+  bit check_wvalid_gaps = 1;
+
+  // error injection
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;
+    bit is_write;
+    bit [1:0] resp;
+  } error_range_t;
+  error_range_t error_ranges[$];
+  int unsigned  error_hits;
+
+  // transaction logs
+  typedef struct {
+    bit [3:0] id;
+    longint unsigned addr;
+    int beats;
+    longint accept_cycle;
+    longint done_cycle;
+    bit [1:0] resp;
+  } burst_log_t;
+  burst_log_t read_log [$];
+  burst_log_t write_log[$];
+
+  // read state
+  typedef struct {
+    bit [3:0] id;
+    longint unsigned addr;
+    int beats;
+    int sent;
+    longint ready_cycle;
+    int log_index;
+  } read_burst_t;
+  read_burst_t read_queue[16][$];
+  int reads_outstanding;
+  bit beat_presented;
+  int presented_id;
+
+  // write state
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+    int log_index;
+  } write_address_t;
+  typedef struct {
+    bit [255:0] data;
+    bit [31:0]  strobe;
+  } write_beat_t;
+  typedef struct {
+    longint ready_cycle;
+    bit [1:0] resp;
+    int log_index;
+  } write_response_t;
+  write_address_t address_queue[$];
+  write_beat_t current_beats[$];
+  write_beat_t data_bursts[$][$];
+  write_response_t response_queue[$];
+  int writes_outstanding;
+  bit in_write_burst;
+  bit response_presented;
+
+  // previous cycle, for stability checks
+  bit ar_waiting;
+  bit [66:0] ar_payload;
+  bit aw_waiting;
+  bit [66:0] aw_payload;
+  bit w_waiting;
+  bit [288:0] w_payload;
+
+  int unsigned peak_reads;
+  int unsigned peak_writes;
+
+  function new(virtual bmx_axi_if vif, virtual bmx_axil_if sys, mem_image image);
+    this.vif   = vif;
+    this.sys   = sys;
+    this.image = image;
+  endfunction
+
+  function void add_error(longint unsigned low, longint unsigned high, bit is_write,
+                          bit [1:0] resp);
+    error_range_t range;
+    range.low = low;
+    range.high = high;
+    range.is_write = is_write;
+    range.resp = resp;
+    error_ranges.push_back(range);
+  endfunction
+
+  function void clear_errors();
+    error_ranges.delete();
+  endfunction
+
+  function void set_ready_stall(int percent);
+    arready_stall_percent = percent;
+    awready_stall_percent = percent;
+    wready_stall_percent  = percent;
+    rvalid_stall_percent  = percent;
+    bvalid_stall_percent  = percent;
+  endfunction
+
+  function bit [1:0] error_response(longint unsigned low, longint unsigned high, bit is_write);
+    foreach (error_ranges[i]) begin
+      if (error_ranges[i].is_write == is_write && low <= error_ranges[i].high &&
+          high >= error_ranges[i].low) begin
+        error_hits++;
+        return error_ranges[i].resp;
+      end
+    end
+    return 2'b00;
+  endfunction
+
+  function bit chance(int percent);
+    return percent > 0 && $urandom_range(99) < percent;
+  endfunction
+
+  // the interconnect side is reset with the engine
+  function void reset_state();
+    foreach (read_queue[i]) read_queue[i].delete();
+    reads_outstanding = 0;
+    beat_presented = 0;
+    address_queue.delete();
+    current_beats.delete();
+    data_bursts.delete();
+    response_queue.delete();
+    writes_outstanding = 0;
+    in_write_burst = 0;
+    response_presented = 0;
+    ar_waiting = 0;
+    aw_waiting = 0;
+    w_waiting = 0;
+  endfunction
+
+  function void check_burst(string channel, bit [3:0] id, bit [47:0] addr, bit [7:0] len,
+                            bit [2:0] size, bit [1:0] burst, bit [3:0] cache, bit [2:0] prot);
+    if (size != 3'd5) tb_error($sformatf("%s size %0d at %h", channel, size, addr));
+    if (burst != 2'b01) tb_error($sformatf("%s burst type %0d at %h", channel, burst, addr));
+    if (len > 15) tb_error($sformatf("%s length %0d beats at %h", channel, len + 1, addr));
+    if (addr[4:0] != 0) tb_error($sformatf("%s address %h not 32-byte aligned", channel, addr));
+    if ({1'b0, addr[11:0]} + (13'(len) + 1) * 32 > 4096)
+      tb_error($sformatf("%s burst at %h of %0d beats crosses 4 KiB", channel, addr, len + 1));
+    if (cache != 4'b0011) tb_error($sformatf("%s cache %b", channel, cache));
+    if (prot != 3'b000) tb_error($sformatf("%s prot %b", channel, prot));
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      if (!sys.rst_n) begin
+        reset_state();
+        vif.arready <= 0;
+        vif.awready <= 0;
+        vif.wready  <= 0;
+        vif.rvalid  <= 0;
+        vif.bvalid  <= 0;
+        continue;
+      end
+      sample_read_address();
+      sample_read_data();
+      sample_write_address();
+      sample_write_data();
+      sample_write_response();
+      match_writes();
+      drive();
+    end
+  endtask
+
+  function void sample_read_address();
+    bit [66:0] payload;
+    payload = {vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst};
+    if (ar_waiting && (!vif.arvalid || payload != ar_payload))
+      tb_error("arvalid dropped or AR payload changed before arready");
+    ar_waiting = vif.arvalid && !vif.arready;
+    ar_payload = payload;
+    if (vif.arvalid && vif.arready) begin
+      read_burst_t burst;
+      burst_log_t  entry;
+      check_burst("AR", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arcache,
+                  vif.arprot);
+      if (read_queue[vif.arid].size() >= 4)
+        tb_error($sformatf("more than 4 reads outstanding on ID %0d", vif.arid));
+      if (reads_outstanding >= 64) tb_error("more than 64 reads outstanding");
+      entry.id = vif.arid;
+      entry.addr = vif.araddr;
+      entry.beats = vif.arlen + 1;
+      entry.accept_cycle = sys.cycle;
+      entry.done_cycle = -1;
+      entry.resp = 0;
+      read_log.push_back(entry);
+      burst.id = vif.arid;
+      burst.addr = vif.araddr;
+      burst.beats = vif.arlen + 1;
+      burst.sent = 0;
+      burst.ready_cycle = sys.cycle + read_latency +
+          (read_jitter > 0 ? $urandom_range(read_jitter) : 0);
+      if (read_queue[vif.arid].size() > 0 &&
+          burst.ready_cycle < read_queue[vif.arid][$].ready_cycle)
+        burst.ready_cycle = read_queue[vif.arid][$].ready_cycle;
+      burst.log_index = read_log.size() - 1;
+      read_queue[vif.arid].push_back(burst);
+      reads_outstanding++;
+      if (reads_outstanding > peak_reads) peak_reads = reads_outstanding;
+    end
+  endfunction
+
+  function void sample_read_data();
+    if (!(beat_presented && vif.rready)) return;
+    beat_presented = 0;
+    read_queue[presented_id][0].sent++;
+    if (read_queue[presented_id][0].sent == read_queue[presented_id][0].beats) begin
+      read_log[read_queue[presented_id][0].log_index].done_cycle = sys.cycle;
+      void'(read_queue[presented_id].pop_front());
+      reads_outstanding--;
+    end
+  endfunction
+
+  function void sample_write_address();
+    bit [66:0] payload;
+    payload = {vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst};
+    if (aw_waiting && (!vif.awvalid || payload != aw_payload))
+      tb_error("awvalid dropped or AW payload changed before awready");
+    aw_waiting = vif.awvalid && !vif.awready;
+    aw_payload = payload;
+    if (vif.awvalid && vif.awready) begin
+      write_address_t address;
+      burst_log_t entry;
+      check_burst("AW", vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awcache,
+                  vif.awprot);
+      if (vif.awid != 0) tb_error($sformatf("awid %0d, expected 0", vif.awid));
+      if (writes_outstanding >= 8) tb_error("more than 8 writes outstanding");
+      entry.id = vif.awid;
+      entry.addr = vif.awaddr;
+      entry.beats = vif.awlen + 1;
+      entry.accept_cycle = sys.cycle;
+      entry.done_cycle = -1;
+      entry.resp = 0;
+      write_log.push_back(entry);
+      address.addr = vif.awaddr;
+      address.beats = vif.awlen + 1;
+      address.log_index = write_log.size() - 1;
+      address_queue.push_back(address);
+      writes_outstanding++;
+      if (writes_outstanding > peak_writes) peak_writes = writes_outstanding;
+    end
+  endfunction
+
+  function void sample_write_data();
+    bit [288:0] payload;
+    payload = {vif.wdata, vif.wstrb, vif.wlast};
+    if (w_waiting && (!vif.wvalid || payload != w_payload))
+      tb_error("wvalid dropped or W payload changed before wready");
+    if (check_wvalid_gaps && in_write_burst && !vif.wvalid)
+      tb_error("wvalid low inside a write burst");
+    w_waiting = vif.wvalid && !vif.wready;
+    w_payload = payload;
+    if (vif.wvalid && vif.wready) begin
+      write_beat_t beat;
+      beat.data   = vif.wdata;
+      beat.strobe = vif.wstrb;
+      current_beats.push_back(beat);
+      in_write_burst = !vif.wlast;
+      if (current_beats.size() > 16) tb_error("write burst longer than 16 beats without wlast");
+      if (vif.wlast) begin
+        data_bursts.push_back(current_beats);
+        current_beats.delete();
+      end
+    end
+  endfunction
+
+  function void sample_write_response();
+    if (!(response_presented && vif.bready)) return;
+    response_presented = 0;
+    write_log[response_queue[0].log_index].done_cycle = sys.cycle;
+    void'(response_queue.pop_front());
+    writes_outstanding--;
+  endfunction
+
+  // a burst is written once both its address and its last beat are in
+  function void match_writes();
+    while (address_queue.size() > 0 && data_bursts.size() > 0) begin
+      write_address_t address;
+      write_beat_t beats[$];
+      write_response_t response;
+      longint unsigned low;
+      longint unsigned high;
+      bit any;
+      address = address_queue.pop_front();
+      beats   = data_bursts.pop_front();
+      if (beats.size() != address.beats)
+        tb_error($sformatf(
+                 "write at %h has %0d beats, AW says %0d", address.addr, beats.size(), address.beats
+                 ));
+      any  = 0;
+      low  = 0;
+      high = 0;
+      foreach (beats[b]) begin
+        for (int i = 0; i < 32; i++) begin
+          if (beats[b].strobe[i]) begin
+            longint unsigned byte_addr;
+            byte_addr = address.addr + 32 * b + i;
+            if (!any) low = byte_addr;
+            high = byte_addr;
+            any  = 1;
+          end
+        end
+      end
+      response.resp = any ? error_response(low, high, 1) : 2'b00;
+      foreach (beats[b]) begin
+        for (int i = 0; i < 32; i++) begin
+          if (beats[b].strobe[i]) begin
+            longint unsigned byte_addr;
+            byte_addr = address.addr + 32 * b + i;
+            if (write_count.exists(byte_addr)) write_count[byte_addr]++;
+            else write_count[byte_addr] = 1;
+            if (response.resp == 2'b00) image.set(byte_addr, beats[b].data[8*i+:8]);
+          end
+        end
+      end
+      response.ready_cycle = sys.cycle + write_latency;
+      response.log_index = address.log_index;
+      write_log[address.log_index].resp = response.resp;
+      response_queue.push_back(response);
+    end
+  endfunction
+
+  function int pick_read_id();
+    int eligible[$];
+    int best;
+    for (int id = 0; id < 16; id++)
+    if (read_queue[id].size() > 0 && read_queue[id][0].ready_cycle <= sys.cycle)
+      eligible.push_back(id);
+    if (eligible.size() == 0) return -1;
+    if (reorder) return eligible[$urandom_range(eligible.size()-1)];
+    best = eligible[0];
+    foreach (eligible[i])
+    if (read_log[read_queue[eligible[i]][0].log_index].accept_cycle <
+        read_log[read_queue[best][0].log_index].accept_cycle)
+      best = eligible[i];
+    return best;
+  endfunction
+
+  function void drive();
+    vif.arready <= !chance(arready_stall_percent);
+    vif.awready <= !chance(awready_stall_percent);
+    vif.wready  <= !chance(wready_stall_percent);
+
+    // read data, one beat of any ready ID per cycle
+    if (!beat_presented && !chance(rvalid_stall_percent)) begin
+      int id;
+      id = pick_read_id();
+      if (id >= 0) begin
+        read_burst_t burst;
+        longint unsigned addr;
+        bit [1:0] resp;
+        burst = read_queue[id][0];
+        addr  = burst.addr + 32 * burst.sent;
+        resp  = error_response(addr, addr + 31, 0);
+        if (resp != 0) read_log[burst.log_index].resp = resp;
+        if (count_reads)
+          for (int i = 0; i < 32; i++) begin
+            if (read_count.exists(addr + i)) read_count[addr+i]++;
+            else read_count[addr+i] = 1;
+          end
+        vif.rid   <= 4'(id);
+        vif.rdata <= image.get_beat(addr);
+        vif.rresp <= resp;
+        vif.rlast <= burst.sent == burst.beats - 1;
+        beat_presented = 1;
+        presented_id   = id;
+      end
+    end
+    vif.rvalid <= beat_presented;
+
+    // write responses in order
+    if (!response_presented && response_queue.size() > 0 &&
+        response_queue[0].ready_cycle <= sys.cycle && !chance(
+            bvalid_stall_percent
+        )) begin
+      vif.bid   <= 0;
+      vif.bresp <= response_queue[0].resp;
+      response_presented = 1;
+    end
+    vif.bvalid <= response_presented;
+  endfunction
+
+  function int unsigned outstanding();
+    return reads_outstanding + writes_outstanding + address_queue.size() + data_bursts.size() +
+        current_beats.size();
+  endfunction
+endclass

@@ -1,0 +1,71 @@
+package bmx_tb_pkg;
+
+  // register map
+  localparam bit [11:0] REG_ID = 12'h000;
+  localparam bit [11:0] REG_CTRL = 12'h004;
+  localparam bit [11:0] REG_STATUS = 12'h008;
+  localparam bit [11:0] REG_IRQ_STATUS = 12'h00C;
+  localparam bit [11:0] REG_IRQ_ENABLE = 12'h010;
+  localparam bit [11:0] REG_RING_BASE_LO = 12'h014;
+  localparam bit [11:0] REG_RING_BASE_HI = 12'h018;
+  localparam bit [11:0] REG_RING_SIZE = 12'h01C;
+  localparam bit [11:0] REG_RING_TAIL = 12'h020;
+  localparam bit [11:0] REG_RING_HEAD = 12'h024;
+  localparam bit [11:0] REG_COMP_BASE_LO = 12'h028;
+  localparam bit [11:0] REG_COMP_BASE_HI = 12'h02C;
+  localparam bit [11:0] REG_ERROR_INFO = 12'h030;
+  localparam bit [11:0] REG_JOB_COUNT = 12'h034;
+  localparam bit [31:0] ID_VALUE = 32'h424D_0100;
+
+  // formats
+  localparam bit [2:0] IN_INT8 = 3'd0;
+  localparam bit [2:0] IN_E4M3 = 3'd1;
+  localparam bit [2:0] IN_E5M2 = 3'd2;
+  localparam bit [2:0] IN_MXFP4 = 3'd3;
+  localparam bit [2:0] OUT_FP32 = 3'd0;
+  localparam bit [2:0] OUT_INT32 = 3'd1;
+  localparam bit [2:0] OUT_BF16 = 3'd2;
+  localparam bit [2:0] OUT_E4M3 = 3'd3;
+  localparam bit [2:0] OUT_INT8 = 3'd4;
+
+  int unsigned error_count;
+  longint watchdog_limit = 2_000_000;
+
+  function automatic void tb_error(string message);
+    error_count++;
+    $display("ERROR: %s", message);
+    if (error_count >= 50) $fatal(1, "TEST FAILED: too many errors");
+  endfunction
+
+  function automatic void tb_info(string message);
+    $display("%s", message);
+  endfunction
+
+  `include "mem_image.svh"
+  `include "job.svh"
+  `include "ref_model.svh"
+  `include "axi_memory.svh"
+  `include "axil_driver.svh"
+  `include "job_builder.svh"
+  `include "scoreboard.svh"
+  `include "env.svh"
+  `include "test_base.svh"
+  `include "test_shapes.svh"
+  `include "test_edges.svh"
+  `include "test_odd_strides.svh"
+  `include "test_unaligned.svh"
+  `include "test_transposed.svh"
+  `include "test_random.svh"
+  `include "test_ring_wrap.svh"
+  `include "test_malformed.svh"
+  `include "test_ring_setup.svh"
+  `include "test_latency.svh"
+  `include "test_utilization.svh"
+  `include "test_axi_error.svh"
+  `include "test_reset_traffic.svh"
+  `include "test_float.svh"
+  `include "test_epilogue.svh"
+  `include "test_model_check.svh"
+  `include "test_select.svh"
+
+endpackage

@@ -1,0 +1,156 @@
+class job_builder;
+  mem_image image;
+  longint unsigned next_free;
+  bit unaligned;
+  int jobs_made;
+
+  function new(mem_image image, longint unsigned start);
+    this.image = image;
+    next_free  = start;
+  endfunction
+
+  // regions never share a 32-byte beat, so a burst of one job's C can
+  // only strobe bytes of that C
+  function longint unsigned allocate(longint unsigned bytes, int offset = -1);
+    longint unsigned addr;
+    addr = ((next_free + 64 + $urandom_range(4) * 32) & ~64'd31);
+    if (offset >= 0) addr += offset;
+    else if (unaligned) addr += $urandom_range(31);
+    next_free = addr + bytes + 64;
+    return addr;
+  endfunction
+
+  function job create(int unsigned m, int unsigned n, int unsigned k, bit [2:0] in_format = 0,
+                      bit [2:0] out_format = 1);
+    job j;
+    j = new();
+    j.number = jobs_made++;
+    j.m = m;
+    j.n = n;
+    j.k = k;
+    j.in_format = in_format;
+    j.out_format = out_format;
+    return j;
+  endfunction
+
+  function bit [7:0] random_code(bit [2:0] format);
+    bit [7:0] code;
+    code = 8'($urandom);
+    case (format)
+      3'd1: if (code[6:0] == 7'h7F) code[0] = 0;
+      3'd2: if (code[6:2] == 5'h1F) code[6] = 0;
+      3'd3: code[7:4] = 0;
+      default: ;
+    endcase
+    return code;
+  endfunction
+
+  function void fill_operand(bit [2:0] format, longint unsigned base, longint unsigned rows,
+                             longint unsigned stride, longint unsigned row_bytes);
+    for (longint unsigned row = 0; row < rows; row++) begin
+      for (longint unsigned i = 0; i < row_bytes; i++) begin
+        bit [7:0] value;
+        value = random_code(format);
+        if (format == 3'd3) value[7:4] = 4'($urandom);
+        image.set(base + row * stride + i, value);
+      end
+    end
+  endfunction
+
+  function bit [31:0] random_fp32(int low_exponent, int high_exponent);
+    return {
+      1'($urandom), 8'($urandom_range(high_exponent + 127, low_exponent + 127)), 23'($urandom)
+    };
+  endfunction
+
+  function bit [31:0] random_c_element(bit [2:0] out_format);
+    bit [31:0] value;
+    value = random_fp32(-4, 12);
+    case (out_format)
+      3'd0: return value;
+      3'd1: return $urandom;
+      3'd2: return {16'h0, value[31:16]};
+      3'd3: return {24'h0, random_code(1)};
+      default: return {24'h0, 8'($urandom)};
+    endcase
+  endfunction
+
+  // strides of zero become natural ones
+  function void place(job j);
+    longint unsigned extent;
+    if (j.a_stride == 0) j.a_stride = 32'(j.a_row_bytes());
+    if (j.b_stride == 0) j.b_stride = 32'(j.b_row_bytes());
+    if (j.c_stride == 0) j.c_stride = 32'(j.c_row_bytes());
+
+    extent = (j.a_rows() - 1) * j.a_stride + j.a_row_bytes();
+    if (j.a_base == 0) j.a_base = allocate(extent);
+    fill_operand(j.in_format, j.a_base, j.a_rows(), j.a_stride, j.a_row_bytes());
+
+    extent = (j.b_rows() - 1) * j.b_stride + j.b_row_bytes();
+    if (j.b_base == 0) j.b_base = allocate(extent);
+    fill_operand(j.in_format, j.b_base, j.b_rows(), j.b_stride, j.b_row_bytes());
+
+    extent = (longint'(j.m) - 1) * j.c_stride + j.c_row_bytes();
+    if (j.c_base == 0) j.c_base = allocate(extent);
+    for (int unsigned row = 0; row < j.m; row++) begin
+      for (int unsigned column = 0; column < j.n; column++) begin
+        bit [31:0] value;
+        value = random_c_element(j.out_format);
+        for (int i = 0; i < j.out_bytes(); i++)
+        image.set(j.c_address(row, column) + i, value[8*i+:8]);
+      end
+    end
+
+    if (j.in_format == 3'd3) begin
+      if (j.a_scale_base == 0) j.a_scale_base = allocate(j.groups() * j.m);
+      if (j.b_scale_base == 0) j.b_scale_base = allocate(j.groups() * j.n);
+      for (longint unsigned i = 0; i < j.groups() * j.m; i++)
+      image.set(j.a_scale_base + i, 8'($urandom_range(132, 122)));
+      for (longint unsigned i = 0; i < j.groups() * j.n; i++)
+      image.set(j.b_scale_base + i, 8'($urandom_range(132, 122)));
+    end
+    if (j.column_scale) begin
+      if (j.column_scale_base == 0) j.column_scale_base = allocate(4 * j.n);
+      for (int unsigned i = 0; i < j.n; i++)
+      image.set32(j.column_scale_base + 4 * i, random_fp32(-6, 2));
+    end
+    if (j.bias) begin
+      if (j.bias_base == 0) j.bias_base = allocate(4 * j.n);
+      for (int unsigned i = 0; i < j.n; i++) image.set32(j.bias_base + 4 * i, random_fp32(-4, 10));
+    end
+  endfunction
+
+  // single elements for special-value tests
+  function void set_a(job j, int unsigned row, int unsigned step, bit [7:0] code);
+    set_element(j, 0, row, step, code);
+  endfunction
+
+  function void set_b(job j, int unsigned step, int unsigned column, bit [7:0] code);
+    set_element(j, 1, step, column, code);
+  endfunction
+
+  function void set_element(job j, bit is_b, int unsigned row_index, int unsigned column_index,
+                            bit [7:0] code);
+    longint unsigned row;
+    longint unsigned position;
+    longint unsigned addr;
+    bit [7:0] value;
+    if (is_b ? j.transpose_b : j.transpose_a) begin
+      row = column_index;
+      position = row_index;
+    end else begin
+      row = row_index;
+      position = column_index;
+    end
+    if (j.in_format != 3'd3) begin
+      image.set((is_b ? j.b_base : j.a_base) + row * (is_b ? j.b_stride : j.a_stride) + position,
+                code);
+      return;
+    end
+    addr  = (is_b ? j.b_base : j.a_base) + row * (is_b ? j.b_stride : j.a_stride) + position / 2;
+    value = image.get(addr);
+    if (position[0]) value[7:4] = code[3:0];
+    else value[3:0] = code[3:0];
+    image.set(addr, value);
+  endfunction
+endclass

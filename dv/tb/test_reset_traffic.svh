@@ -1,0 +1,55 @@
+class test_reset_traffic extends test_base;
+  function new(env e, string name);
+    super.new(e, name);
+  endfunction
+
+  virtual function void configure();
+    e.memory.read_latency  = 30;
+    e.memory.write_latency = 30;
+  endfunction
+
+  function job make(int unsigned m, int unsigned n, int unsigned k);
+    job j;
+    j = e.builder.create(m, n, k, IN_INT8, OUT_INT32);
+    e.builder.place(j);
+    return j;
+  endfunction
+
+  // reset lands while reads, writes and records are in flight, and the
+  // register port is used in the first cycle after it
+  virtual task body();
+    job jobs[$];
+    int unsigned delays[3] = '{150, 900, 2500};
+    foreach (delays[round]) begin
+      e.setup_ring(3);
+      jobs.delete();
+      for (int i = 0; i < 4; i++) jobs.push_back(make(64, 64, 64));
+      e.submit(jobs);
+      repeat (delays[round] + $urandom_range(100)) @(posedge e.sys.clk);
+
+      // whatever the interrupted jobs wrote may stay
+      foreach (jobs[i]) e.board.expect_c(jobs[i], 0);
+      e.board.allow_bytes(e.comp_base, 32 * e.ring_entries);
+      e.reset_dut($urandom_range(1, 4));
+      e.expect_reg(REG_ID, ID_VALUE);
+      e.expect_reg(REG_STATUS, 0);
+      e.expect_reg(REG_RING_HEAD, 0);
+      e.expect_reg(REG_RING_TAIL, 0);
+      e.expect_reg(REG_JOB_COUNT, 0);
+      e.expect_reg(REG_CTRL, 0);
+      e.expect_reg(REG_IRQ_STATUS, 0);
+      if (e.sys.irq) tb_error("irq high after reset");
+      repeat (200) @(posedge e.sys.clk);
+      if (e.memory.outstanding() != 0)
+        tb_error("engine issued AXI traffic while disabled after reset");
+      e.pending.delete();
+    end
+
+    // the engine works normally afterwards
+    e.setup_ring(3);
+    jobs.delete();
+    for (int i = 0; i < 3; i++) jobs.push_back(make(48, 40, 72));
+    e.submit(jobs);
+    e.wait_done();
+  endtask
+endclass
