@@ -1,0 +1,43 @@
+# Balsamroot-MXU build targets: lint, elab and test run in CI; model, synth
+# and pnr run outside it.
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= 4
+INC := -Irtl/include
+export TMPDIR := /tmp
+
+.PHONY: all lint elab test test-unit test-top test-perf model synth clean
+
+all: lint elab test
+
+lint:
+	mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall $(INC) -f rtl/bmx.f --top-module bmx_top
+	verilator --lint-only -Wall $(INC) -f rtl/bmx_array.f -GROWS=4 -GCOLS=4 --top-module bmx_array
+	slang $(INC) -f rtl/bmx.f --top bmx_top -Wextra --error-limit=0
+	slang $(INC) -f rtl/bmx_array.f --top bmx_array -GROWS=4 -GCOLS=4 -Wextra --error-limit=0
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+test: test-unit test-top
+
+test-unit:
+	dv/scripts/run_unit.sh $(BUILD)/unit $(JOBS)
+
+test-top:
+	dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/regress.list $(JOBS)
+
+test-perf:
+	dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/perf.list $(JOBS)
+
+model:
+	model/run.sh $(BUILD)/model
+
+synth:
+	syn/synth.sh $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)
