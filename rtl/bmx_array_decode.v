@@ -1,0 +1,88 @@
+module bmx_array_decode (
+    input  wire [7:0] code,
+    input  wire [1:0] fmt,
+    output reg        sign,
+    output wire [6:0] magnitude,
+    output wire [2:0] scale,
+    output wire       is_nan,
+    output wire       is_inf,
+    output wire       is_zero
+);
+
+  localparam [1:0] FMT_E4M3 = 2'd1;
+  localparam [1:0] FMT_E5M2 = 2'd2;
+  localparam [1:0] FMT_E2M1 = 2'd3;
+
+  reg [4:0] exponent;
+  reg [2:0] mantissa;
+  reg       exponent_ones;
+  reg       nan_mantissa;
+  reg       is_float;
+  reg       has_inf;
+
+  // field split per format
+  always @(*) begin
+    sign          = 1'b0;
+    exponent      = 5'd0;
+    mantissa      = 3'd0;
+    exponent_ones = 1'b0;
+    nan_mantissa  = 1'b0;
+    is_float      = 1'b0;
+    has_inf       = 1'b0;
+    case (fmt)
+      FMT_E4M3: begin
+        sign          = code[7];
+        exponent      = {1'b0, code[6:3]};
+        mantissa      = code[2:0];
+        exponent_ones = &code[6:3];
+        nan_mantissa  = &code[2:0];
+        is_float      = 1'b1;
+      end
+      FMT_E5M2: begin
+        sign          = code[7];
+        exponent      = code[6:2];
+        mantissa      = {1'b0, code[1:0]};
+        exponent_ones = &code[6:2];
+        nan_mantissa  = |code[1:0];
+        is_float      = 1'b1;
+        has_inf       = 1'b1;
+      end
+      FMT_E2M1: begin
+        sign     = code[3];
+        exponent = {3'd0, code[2:1]};
+        mantissa = {2'd0, code[0]};
+        is_float = 1'b1;
+      end
+      default: begin
+        sign = 1'b0;
+      end
+    endcase
+  end
+
+  // special values
+  wire special = exponent_ones && (has_inf || nan_mantissa);
+  assign is_nan  = special && nan_mantissa;
+  assign is_inf  = special && !nan_mantissa;
+  assign is_zero = is_float && (exponent == 5'd0) && (mantissa == 3'd0);
+
+  // significand and its position above the smallest subnormal
+  // The two low position bits shift the significand here, and the rest leave as
+  // a shift in nibbles, which keeps the shifter after the multiply short.
+  wire       hidden = |exponent;
+  wire [4:0] position = exponent - {4'd0, hidden};
+  reg  [3:0] significand;
+
+  always @(*) begin
+    case (fmt)
+      FMT_E4M3: significand = {hidden, mantissa};
+      FMT_E5M2: significand = {1'b0, hidden, mantissa[1:0]};
+      FMT_E2M1: significand = {2'd0, hidden, mantissa[0]};
+      default:  significand = 4'd0;
+    endcase
+  end
+
+  wire [6:0] kept = special ? 7'd0 : {3'd0, significand};
+  assign magnitude = kept << position[1:0];
+  assign scale     = position[4:2];
+
+endmodule
