@@ -99,7 +99,6 @@ module bmx_racc_drain #(
   reg     [ COUNT_W-1:0] act_words_reg;
   reg     [    MV_W-1:0] act_mv_reg;
   reg     [   SLOTS-1:0] act_mask_reg;
-  reg                    act_fp_reg;
   reg     [  PAIR_W-1:0] pair_reg;
   reg     [ COUNT_W-1:0] even_count_reg;
   reg     [ COUNT_W-1:0] odd_count_reg;
@@ -176,7 +175,6 @@ module bmx_racc_drain #(
       act_words_reg  <= cmd_words;
       act_mv_reg     <= cmd_mv;
       act_mask_reg   <= cmd_mask;
-      act_fp_reg     <= slot_fp[cmd_slot0];
       pair_reg       <= {PAIR_W{1'b0}};
       even_count_reg <= {COUNT_W{1'b0}};
       odd_count_reg  <= {COUNT_W{1'b0}};
@@ -270,7 +268,7 @@ module bmx_racc_drain #(
     req_job_reg   <= act_job_reg;
     req_row_reg   <= turn_row;
     req_word_reg  <= turn_word;
-    req_fp_reg    <= act_fp_reg;
+    req_fp_reg    <= slot_fp[act_slot0_reg];
     req_last_reg  <= word_last;
     read_sel_reg  <= drain_read_reg;
     read_job_reg  <= req_job_reg;
