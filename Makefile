@@ -15,8 +15,8 @@ lint:
 	mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall $(INC) -f rtl/bmx.f --top-module bmx_top
 	verilator --lint-only -Wall $(INC) -f rtl/bmx_array.f -GROWS=4 -GCOLS=4 --top-module bmx_array
-	slang $(INC) -f rtl/bmx.f --top bmx_top -Wextra --error-limit=0
-	slang $(INC) -f rtl/bmx_array.f --top bmx_array -GROWS=4 -GCOLS=4 -Wextra --error-limit=0
+	slang $(INC) -f rtl/bmx.f --top bmx_top -Wextra -Werror
+	slang $(INC) -f rtl/bmx_array.f --top bmx_array -GROWS=4 -GCOLS=4 -Wextra -Werror
 
 elab:
 	mkdir -p $(BUILD)/elab

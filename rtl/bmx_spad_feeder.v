@@ -160,10 +160,12 @@ module bmx_spad_feeder (
   function [LANES-1:0] thermometer;
     input [5:0] count;
     integer e;
+    reg [LANES-1:0] mask;
     begin
       for (e = 0; e < LANES; e = e + 1) begin
-        thermometer[e] = (e < count);
+        mask[e] = (e < count);
       end
+      thermometer = mask;
     end
   endfunction
 
