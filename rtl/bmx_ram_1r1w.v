@@ -1,6 +1,6 @@
 module bmx_ram_1r1w #(
-    parameter WORDS = 64,
-    parameter WIDTH = 64,
+    parameter WORDS  = 64,
+    parameter WIDTH  = 64,
     parameter ADDR_W = 6
 ) (
     input  wire              clk,
@@ -12,6 +12,79 @@ module bmx_ram_1r1w #(
     output reg  [ WIDTH-1:0] rd_data
 );
 
+`ifdef BMX_ASAP7_MACROS
+  // asap7 fakeregfile macros side by side, selected by depth for the
+  // synthesis run only
+  localparam SLICE_W = (WORDS == 32) ? 46 : 64;
+  localparam SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
+
+  wire [SLICES*SLICE_W-1:0] macro_wr_data = {{(SLICES * SLICE_W - WIDTH) {1'b0}}, wr_data};
+  wire [SLICES*SLICE_W-1:0] macro_rd_data;
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      if (WORDS == 32) begin : g_32x46
+        fakeregfile_32x46 u_macro (
+            .wclk     (clk),
+            .wen_in   (wr_en),
+            .waddr_in (wr_addr),
+            .wdata_in (macro_wr_data[slice*SLICE_W+:SLICE_W]),
+            .wmask_in ({SLICE_W{1'b1}}),
+            .rclk     (clk),
+            .ren_in   (rd_en),
+            .raddr_in (rd_addr),
+            .rdata_out(macro_rd_data[slice*SLICE_W+:SLICE_W])
+        );
+      end else if (WORDS == 64) begin : g_64x64
+        fakeregfile_64x64 u_macro (
+            .wclk     (clk),
+            .wen_in   (wr_en),
+            .waddr_in (wr_addr),
+            .wdata_in (macro_wr_data[slice*SLICE_W+:SLICE_W]),
+            .wmask_in ({SLICE_W{1'b1}}),
+            .rclk     (clk),
+            .ren_in   (rd_en),
+            .raddr_in (rd_addr),
+            .rdata_out(macro_rd_data[slice*SLICE_W+:SLICE_W])
+        );
+      end else if (WORDS == 128) begin : g_128x64
+        fakeregfile_128x64 u_macro (
+            .wclk     (clk),
+            .wen_in   (wr_en),
+            .waddr_in (wr_addr),
+            .wdata_in (macro_wr_data[slice*SLICE_W+:SLICE_W]),
+            .wmask_in ({SLICE_W{1'b1}}),
+            .rclk     (clk),
+            .ren_in   (rd_en),
+            .raddr_in (rd_addr),
+            .rdata_out(macro_rd_data[slice*SLICE_W+:SLICE_W])
+        );
+      end else begin : g_flops
+        reg [SLICE_W-1:0] mem[0:WORDS-1];
+        reg [SLICE_W-1:0] rd_data_reg;
+
+        always @(posedge clk) begin
+          if (wr_en) begin
+            mem[wr_addr] <= macro_wr_data[slice*SLICE_W+:SLICE_W];
+          end
+        end
+
+        always @(posedge clk) begin
+          if (rd_en) begin
+            rd_data_reg <= mem[rd_addr];
+          end
+        end
+
+        assign macro_rd_data[slice*SLICE_W+:SLICE_W] = rd_data_reg;
+      end
+    end
+  endgenerate
+
+  always @* begin
+    rd_data = macro_rd_data[WIDTH-1:0];
+  end
+`else
   // behavioural model, mapped to a register file macro in synthesis
   reg [WIDTH-1:0] mem[0:WORDS-1];
 
@@ -27,5 +100,6 @@ module bmx_ram_1r1w #(
       rd_data <= mem[rd_addr];
     end
   end
+`endif
 
 endmodule
