@@ -404,6 +404,36 @@ store command has been accepted.
 A job is finished when all of its store commands have their ``st_done`` and its
 ``wr_pending`` bit has been low for a cycle after that.
 
+The C input and the column vectors pass from the address generator to the
+epilogue through these signals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Description
+   * - ``seg_vector``
+     - agen to epi
+     - With the segment: the first row of a block whose column scale or bias
+       has been requested. The epilogue holds the row until every vector word
+       has arrived.
+   * - ``vec_idle``
+     - epi to agen
+     - Level: the epilogue holds no segment or word that still reads the
+       vector RAM. Vector reads of a new block are issued only while it is high.
+   * - ``cin_free_valid``, ``cin_free_words[6:0]``
+     - epi to agen
+     - Pulse: the last C element of a row has been read from the ring, which
+       frees its words.
+
+A C row of b bytes takes ceil(b/32) ring words at consecutive addresses from
+the write pointer, in segment order. The address generator issues a C input
+read only when the free words cover the row plus 64 more, because two rows in
+the epilogue can finish out of order and the later row is freed first. The
+column scale of block column c is in vector word c/8 and the bias in word
+64 + c/8, so the vector reads use destination addresses 0 and 64.
+
 Memories
 --------
 

@@ -34,10 +34,7 @@ module bmx_agen (
     input  wire [`BMX_TILE_IDX_W-1:0] st_tm,
     input  wire [`BMX_TILE_IDX_W-1:0] st_tn0,
     input  wire [                4:0] st_bn,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the segment walker finds its pointers from the tile indices alone
     input  wire                       st_first,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output wire                        rq_valid,
     input  wire                        rq_ready,
@@ -56,12 +53,35 @@ module bmx_agen (
     output wire [           12:0] seg_bytes,
     output wire [            4:0] seg_row,
     output wire                   seg_last,
+    output wire                   seg_vector,
+
+    input wire       cin_free_valid,
+    input wire [6:0] cin_free_words,
+    input wire       vec_idle,
 
     output wire agen_idle
 );
 
-  wire load_idle;
-  wire store_idle;
+  wire                        load_idle;
+  wire                        store_idle;
+
+  wire                        lq_valid;
+  wire                        lq_ready;
+  wire [     `BMX_ADDR_W-1:0] lq_addr;
+  wire [                12:0] lq_bytes;
+  wire [      `BMX_JOB_W-1:0] lq_job;
+  wire [     `BMX_DEST_W-1:0] lq_dest;
+  wire [`BMX_DEST_ADDR_W-1:0] lq_dest_addr;
+  wire [                 4:0] lq_pitch;
+  wire [                 2:0] lq_wrap_bank;
+
+  wire                        cq_valid;
+  wire                        cq_ready;
+  wire [     `BMX_ADDR_W-1:0] cq_addr;
+  wire [                12:0] cq_bytes;
+  wire [      `BMX_JOB_W-1:0] cq_job;
+  wire [     `BMX_DEST_W-1:0] cq_dest;
+  wire [`BMX_DEST_ADDR_W-1:0] cq_dest_addr;
 
   bmx_agen_load u_load (
       .clk            (clk),
@@ -88,42 +108,66 @@ module bmx_agen (
       .ld_issued_half (ld_issued_half),
       .ld_issued_kind (ld_issued_kind),
       .ld_issued_count(ld_issued_count),
-      .rq_valid       (rq_valid),
-      .rq_ready       (rq_ready),
-      .rq_addr        (rq_addr),
-      .rq_bytes       (rq_bytes),
-      .rq_job         (rq_job),
-      .rq_dest        (rq_dest),
-      .rq_dest_addr   (rq_dest_addr),
-      .rq_pitch       (rq_pitch),
-      .rq_wrap_bank   (rq_wrap_bank),
+      .rq_valid       (lq_valid),
+      .rq_ready       (lq_ready),
+      .rq_addr        (lq_addr),
+      .rq_bytes       (lq_bytes),
+      .rq_job         (lq_job),
+      .rq_dest        (lq_dest),
+      .rq_dest_addr   (lq_dest_addr),
+      .rq_pitch       (lq_pitch),
+      .rq_wrap_bank   (lq_wrap_bank),
       .load_idle      (load_idle)
   );
 
   bmx_agen_store u_store (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .ctx_valid (ctx_valid),
-      .ctx_job   (ctx_job),
-      .ctx_desc  (ctx_desc),
-      .poison    (poison),
-      .flush     (flush),
-      .st_valid  (st_valid),
-      .st_ready  (st_ready),
-      .st_job    (st_job),
-      .st_tm     (st_tm),
-      .st_tn0    (st_tn0),
-      .st_bn     (st_bn),
-      .seg_valid (seg_valid),
-      .seg_ready (seg_ready),
-      .seg_job   (seg_job),
-      .seg_addr  (seg_addr),
-      .seg_bytes (seg_bytes),
-      .seg_row   (seg_row),
-      .seg_last  (seg_last),
-      .store_idle(store_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx_valid     (ctx_valid),
+      .ctx_job       (ctx_job),
+      .ctx_desc      (ctx_desc),
+      .poison        (poison),
+      .flush         (flush),
+      .st_valid      (st_valid),
+      .st_ready      (st_ready),
+      .st_job        (st_job),
+      .st_tm         (st_tm),
+      .st_tn0        (st_tn0),
+      .st_bn         (st_bn),
+      .st_first      (st_first),
+      .cq_valid      (cq_valid),
+      .cq_ready      (cq_ready),
+      .cq_addr       (cq_addr),
+      .cq_bytes      (cq_bytes),
+      .cq_job        (cq_job),
+      .cq_dest       (cq_dest),
+      .cq_dest_addr  (cq_dest_addr),
+      .cin_free_valid(cin_free_valid),
+      .cin_free_words(cin_free_words),
+      .vec_idle      (vec_idle),
+      .seg_valid     (seg_valid),
+      .seg_ready     (seg_ready),
+      .seg_job       (seg_job),
+      .seg_addr      (seg_addr),
+      .seg_bytes     (seg_bytes),
+      .seg_row       (seg_row),
+      .seg_last      (seg_last),
+      .seg_vector    (seg_vector),
+      .store_idle    (store_idle)
   );
 
-  assign agen_idle = load_idle && store_idle;
+  // c and vector reads go ahead of panel loads, they are few and bounded by the ring credit
+  assign rq_valid     = cq_valid || lq_valid;
+  assign cq_ready     = rq_ready;
+  assign lq_ready     = rq_ready && !cq_valid;
+  assign rq_addr      = cq_valid ? cq_addr : lq_addr;
+  assign rq_bytes     = cq_valid ? cq_bytes : lq_bytes;
+  assign rq_job       = cq_valid ? cq_job : lq_job;
+  assign rq_dest      = cq_valid ? cq_dest : lq_dest;
+  assign rq_dest_addr = cq_valid ? cq_dest_addr : lq_dest_addr;
+  assign rq_pitch     = cq_valid ? 5'd0 : lq_pitch;
+  assign rq_wrap_bank = cq_valid ? 3'd0 : lq_wrap_bank;
+
+  assign agen_idle    = load_idle && store_idle;
 
 endmodule

@@ -19,6 +19,19 @@ module bmx_agen_store (
     input  wire [`BMX_TILE_IDX_W-1:0] st_tm,
     input  wire [`BMX_TILE_IDX_W-1:0] st_tn0,
     input  wire [                4:0] st_bn,
+    input  wire                       st_first,
+
+    output wire                        cq_valid,
+    input  wire                        cq_ready,
+    output wire [     `BMX_ADDR_W-1:0] cq_addr,
+    output wire [                12:0] cq_bytes,
+    output wire [      `BMX_JOB_W-1:0] cq_job,
+    output wire [     `BMX_DEST_W-1:0] cq_dest,
+    output wire [`BMX_DEST_ADDR_W-1:0] cq_dest_addr,
+
+    input wire       cin_free_valid,
+    input wire [6:0] cin_free_words,
+    input wire       vec_idle,
 
     output wire                   seg_valid,
     input  wire                   seg_ready,
@@ -27,6 +40,7 @@ module bmx_agen_store (
     output wire [           12:0] seg_bytes,
     output wire [            4:0] seg_row,
     output wire                   seg_last,
+    output wire                   seg_vector,
 
     output wire store_idle
 );
@@ -37,7 +51,13 @@ module bmx_agen_store (
   localparam JOB_W = `BMX_JOB_W;
   localparam TILE_W = `BMX_TILE_IDX_W;
   localparam JOBS = `BMX_JOBS;
-  localparam CMD_W = JOB_W + 2 * TILE_W + 5;
+  localparam CMD_W = JOB_W + 2 * TILE_W + 5 + 1;
+  localparam DEST_ADDR_W = `BMX_DEST_ADDR_W;
+  localparam RING_AW = 8;
+  localparam RING_WORDS = 9'd256;
+  localparam ROW_WORDS_W = 7;
+  localparam [8:0] RING_MARGIN = 9'd64;
+  localparam [DEST_ADDR_W-1:0] BIAS_WORD = 12'd64;
   localparam BYTES_W = 13;
   localparam OFF_W = TILE_W + 7;
   localparam [DIM_W-1:0] TILE_ROWS = 16'd32;
@@ -48,6 +68,11 @@ module bmx_agen_store (
   reg  [         1:0] size_reg                                 [0:JOBS-1];
   reg  [  ADDR_W-1:0] c_base_reg                               [0:JOBS-1];
   reg  [STRIDE_W-1:0] c_stride_reg                             [0:JOBS-1];
+  reg                 c_in_reg                                 [0:JOBS-1];
+  reg                 scale_en_reg                             [0:JOBS-1];
+  reg                 bias_en_reg                              [0:JOBS-1];
+  reg  [  ADDR_W-1:0] scale_base_reg                           [0:JOBS-1];
+  reg  [  ADDR_W-1:0] bias_base_reg                            [0:JOBS-1];
 
   // tile-row pointers: start of the current block row and the row after the last store
   reg  [  TILE_W-1:0] first_idx_reg                            [0:JOBS-1];
@@ -71,11 +96,16 @@ module bmx_agen_store (
 
   always @(posedge clk) begin
     if (ctx_valid) begin
-      m_reg[ctx_job]        <= ctx_desc[`BMX_DESC_M];
-      n_reg[ctx_job]        <= ctx_desc[`BMX_DESC_N];
-      size_reg[ctx_job]     <= ctx_size;
-      c_base_reg[ctx_job]   <= {ctx_desc[`BMX_DESC_C_HI], ctx_desc[`BMX_DESC_C_LO]};
-      c_stride_reg[ctx_job] <= ctx_desc[`BMX_DESC_C_STRIDE];
+      m_reg[ctx_job]          <= ctx_desc[`BMX_DESC_M];
+      n_reg[ctx_job]          <= ctx_desc[`BMX_DESC_N];
+      size_reg[ctx_job]       <= ctx_size;
+      c_base_reg[ctx_job]     <= {ctx_desc[`BMX_DESC_C_HI], ctx_desc[`BMX_DESC_C_LO]};
+      c_stride_reg[ctx_job]   <= ctx_desc[`BMX_DESC_C_STRIDE];
+      c_in_reg[ctx_job]       <= ctx_desc[`BMX_CTL_C_IN];
+      scale_en_reg[ctx_job]   <= ctx_desc[`BMX_CTL_COL_SCALE];
+      bias_en_reg[ctx_job]    <= ctx_desc[`BMX_CTL_BIAS];
+      scale_base_reg[ctx_job] <= {ctx_desc[`BMX_DESC_CS_HI], ctx_desc[`BMX_DESC_CS_LO]};
+      bias_base_reg[ctx_job]  <= {ctx_desc[`BMX_DESC_BIAS_HI], ctx_desc[`BMX_DESC_BIAS_LO]};
     end
   end
 
@@ -94,7 +124,7 @@ module bmx_agen_store (
       .flush  (flush),
       .s_valid(st_valid),
       .s_ready(st_ready),
-      .s_data ({st_job, st_tm, st_tn0, st_bn}),
+      .s_data ({st_job, st_tm, st_tn0, st_bn, st_first}),
       .m_valid(cmd_valid),
       .m_ready(cmd_pop),
       .m_data (cmd_data),
@@ -108,8 +138,9 @@ module bmx_agen_store (
   wire [TILE_W-1:0] cmd_tm;
   wire [TILE_W-1:0] cmd_tn0;
   wire [       4:0] cmd_bn;
+  wire              cmd_first;
 
-  assign {cmd_job, cmd_tm, cmd_tn0, cmd_bn} = cmd_data;
+  assign {cmd_job, cmd_tm, cmd_tn0, cmd_bn, cmd_first} = cmd_data;
 
   // setup: rows, segment bytes and column offset
   reg                 s1_valid_reg;
@@ -119,6 +150,13 @@ module bmx_agen_store (
   reg  [ BYTES_W-1:0] s1_bytes_reg;
   reg  [   OFF_W-1:0] s1_col_off_reg;
   reg  [STRIDE_W-1:0] s1_stride_reg;
+  reg                 s1_vector_reg;
+  reg                 s1_c_in_reg;
+  reg                 scale_todo_reg;
+  reg                 bias_todo_reg;
+  reg  [  ADDR_W-1:0] s1_scale_addr_reg;
+  reg  [  ADDR_W-1:0] s1_bias_addr_reg;
+  reg  [ BYTES_W-1:0] s1_vector_bytes_reg;
 
   wire [   DIM_W-1:0] cmd_m_left = m_reg[cmd_job] - {cmd_tm, 5'd0};
   wire [   DIM_W-1:0] cmd_n_left = n_reg[cmd_job] - {cmd_tn0, 5'd0};
@@ -129,8 +167,12 @@ module bmx_agen_store (
   wire [ BYTES_W-1:0] cmd_bytes = {3'd0, cmd_cols} << cmd_size;
   wire [   OFF_W-1:0] cmd_col_off = {2'd0, cmd_tn0, 5'd0} << cmd_size;
 
+  wire [ BYTES_W-1:0] cmd_vector_bytes = {1'b0, cmd_cols, 2'd0};
+  wire [  ADDR_W-1:0] cmd_vector_off = {{(ADDR_W - TILE_W - 7) {1'b0}}, cmd_tn0, 7'd0};
+  wire                cmd_vector = cmd_first && (scale_en_reg[cmd_job] || bias_en_reg[cmd_job]);
+
   wire                walk_active;
-  wire                s1_take = s1_valid_reg && !walk_active;
+  wire                s1_take = s1_valid_reg && !walk_active && !scale_todo_reg && !bias_todo_reg;
   wire                s1_move = !s1_valid_reg || s1_take || poison[s1_job_reg];
   wire                cmd_load = cmd_valid && s1_move && !poison[cmd_job];
   wire                s1_load = s1_take && !poison[s1_job_reg];
@@ -146,12 +188,44 @@ module bmx_agen_store (
 
   always @(posedge clk) begin
     if (cmd_load) begin
-      s1_job_reg     <= cmd_job;
-      s1_tm_reg      <= cmd_tm;
-      s1_rows_reg    <= cmd_rows;
-      s1_bytes_reg   <= cmd_bytes;
-      s1_col_off_reg <= cmd_col_off;
-      s1_stride_reg  <= c_stride_reg[cmd_job];
+      s1_job_reg          <= cmd_job;
+      s1_tm_reg           <= cmd_tm;
+      s1_rows_reg         <= cmd_rows;
+      s1_bytes_reg        <= cmd_bytes;
+      s1_col_off_reg      <= cmd_col_off;
+      s1_stride_reg       <= c_stride_reg[cmd_job];
+      s1_vector_reg       <= cmd_vector;
+      s1_c_in_reg         <= c_in_reg[cmd_job];
+      s1_scale_addr_reg   <= scale_base_reg[cmd_job] + cmd_vector_off;
+      s1_bias_addr_reg    <= bias_base_reg[cmd_job] + cmd_vector_off;
+      s1_vector_bytes_reg <= cmd_vector_bytes;
+    end
+  end
+
+  reg out_valid_reg;
+
+  // column vectors of a new block, read once the epilogue has finished with the previous block
+  wire read_free;
+  wire vector_go = s1_valid_reg && !poison[s1_job_reg] && (scale_todo_reg || bias_todo_reg) &&
+      !walk_active && !out_valid_reg && vec_idle && read_free;
+  wire vector_scale = scale_todo_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      scale_todo_reg <= 1'b0;
+      bias_todo_reg  <= 1'b0;
+    end else if (cmd_load) begin
+      scale_todo_reg <= cmd_vector && scale_en_reg[cmd_job];
+      bias_todo_reg  <= cmd_vector && bias_en_reg[cmd_job];
+    end else if (s1_valid_reg && poison[s1_job_reg]) begin
+      scale_todo_reg <= 1'b0;
+      bias_todo_reg  <= 1'b0;
+    end else if (vector_go) begin
+      if (vector_scale) begin
+        scale_todo_reg <= 1'b0;
+      end else begin
+        bias_todo_reg <= 1'b0;
+      end
     end
   end
 
@@ -175,19 +249,32 @@ module bmx_agen_store (
   reg [STRIDE_W-1:0] walk_stride_reg;
   reg [ADDR_W-1:0] walk_ptr_reg;
   reg [ADDR_W-1:0] walk_addr_reg;
+  reg walk_vector_reg;
+  reg walk_c_in_reg;
+  reg [ROW_WORDS_W-1:0] walk_words_reg;
 
-  reg out_valid_reg;
   reg [JOB_W-1:0] out_job_reg;
   reg [ADDR_W-1:0] out_addr_reg;
   reg [BYTES_W-1:0] out_bytes_reg;
   reg [4:0] out_row_reg;
   reg out_last_reg;
+  reg out_vector_reg;
 
   wire out_poisoned = poison[out_job_reg];
   wire out_free = !out_valid_reg || seg_ready || out_poisoned;
   wire walk_poisoned = poison[walk_job_reg];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a c row is at most 2 KiB, so the upper bits are zero
+  wire [BYTES_W-1:0] s1_words = (s1_bytes_reg + 13'd31) >> 5;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire walk_last = ({1'b0, walk_row_reg} == walk_rows_reg - 6'd1);
-  wire walk_step = walk_active_reg && !walk_prime_reg && !walk_poisoned && out_free;
+  // a c row is read only when the ring has room for it and for one row freed out of order
+  reg [8:0] ring_free_reg;
+  reg [RING_AW-1:0] ring_write_ptr_reg;
+  wire ring_room = (ring_free_reg >= ({2'd0, walk_words_reg} + RING_MARGIN));
+  wire walk_c_ok = !walk_c_in_reg || (read_free && ring_room);
+  wire walk_step = walk_active_reg && !walk_prime_reg && !walk_poisoned && out_free && walk_c_ok;
+  wire ring_take = walk_step && walk_c_in_reg;
   wire [ADDR_W-1:0] walk_stride_ext = {{(ADDR_W - STRIDE_W) {1'b0}}, walk_stride_reg};
   wire [ADDR_W-1:0] walk_ptr_next = walk_ptr_reg + walk_stride_ext;
 
@@ -222,6 +309,9 @@ module bmx_agen_store (
       walk_col_off_reg <= s1_col_off_reg;
       walk_stride_reg  <= s1_stride_reg;
       walk_ptr_reg     <= s1_ptr;
+      walk_vector_reg  <= s1_vector_reg;
+      walk_c_in_reg    <= s1_c_in_reg;
+      walk_words_reg   <= s1_words[ROW_WORDS_W-1:0];
     end else if (walk_prime_reg) begin
       walk_addr_reg <= walk_ptr_reg + {{(ADDR_W - OFF_W) {1'b0}}, walk_col_off_reg};
     end else if (walk_step) begin
@@ -230,6 +320,61 @@ module bmx_agen_store (
       walk_addr_reg <= walk_addr_reg + walk_stride_ext;
     end
   end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ring_free_reg      <= RING_WORDS;
+      ring_write_ptr_reg <= {RING_AW{1'b0}};
+    end else begin
+      ring_free_reg <= ring_free_reg + (cin_free_valid ? {2'd0, cin_free_words} : 9'd0) -
+          (ring_take ? {2'd0, walk_words_reg} : 9'd0);
+      if (ring_take) begin
+        ring_write_ptr_reg <= ring_write_ptr_reg + {1'b0, walk_words_reg};
+      end
+    end
+  end
+
+  // read request register, shared by the c rows and the column vectors
+  reg read_valid_reg;
+  reg [JOB_W-1:0] read_job_reg;
+  reg [ADDR_W-1:0] read_addr_reg;
+  reg [BYTES_W-1:0] read_bytes_reg;
+  reg [`BMX_DEST_W-1:0] read_dest_reg;
+  reg [DEST_ADDR_W-1:0] read_dest_addr_reg;
+
+  wire read_poisoned = poison[read_job_reg];
+  assign read_free = !read_valid_reg || cq_ready || read_poisoned;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      read_valid_reg <= 1'b0;
+    end else if (read_free) begin
+      read_valid_reg <= vector_go || ring_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vector_go) begin
+      read_job_reg       <= s1_job_reg;
+      read_addr_reg      <= vector_scale ? s1_scale_addr_reg : s1_bias_addr_reg;
+      read_bytes_reg     <= s1_vector_bytes_reg;
+      read_dest_reg      <= `BMX_DEST_VECTOR;
+      read_dest_addr_reg <= vector_scale ? {DEST_ADDR_W{1'b0}} : BIAS_WORD;
+    end else if (ring_take) begin
+      read_job_reg       <= walk_job_reg;
+      read_addr_reg      <= walk_addr_reg;
+      read_bytes_reg     <= walk_bytes_reg;
+      read_dest_reg      <= `BMX_DEST_C_IN;
+      read_dest_addr_reg <= {{(DEST_ADDR_W - RING_AW) {1'b0}}, ring_write_ptr_reg};
+    end
+  end
+
+  assign cq_valid     = read_valid_reg && !read_poisoned;
+  assign cq_job       = read_job_reg;
+  assign cq_addr      = read_addr_reg;
+  assign cq_bytes     = read_bytes_reg;
+  assign cq_dest      = read_dest_reg;
+  assign cq_dest_addr = read_dest_addr_reg;
 
   // block row tracking
   always @(posedge clk) begin
@@ -283,21 +428,24 @@ module bmx_agen_store (
 
   always @(posedge clk) begin
     if (walk_step) begin
-      out_job_reg   <= walk_job_reg;
-      out_addr_reg  <= walk_addr_reg;
+      out_job_reg <= walk_job_reg;
+      out_addr_reg <= walk_addr_reg;
       out_bytes_reg <= walk_bytes_reg;
-      out_row_reg   <= walk_row_reg;
-      out_last_reg  <= walk_last;
+      out_row_reg <= walk_row_reg;
+      out_last_reg <= walk_last;
+      out_vector_reg <= walk_vector_reg && (walk_row_reg == 5'd0);
     end
   end
 
-  assign seg_valid  = out_valid_reg && !out_poisoned;
-  assign seg_job    = out_job_reg;
-  assign seg_addr   = out_addr_reg;
-  assign seg_bytes  = out_bytes_reg;
-  assign seg_row    = out_row_reg;
-  assign seg_last   = out_last_reg;
+  assign seg_valid = out_valid_reg && !out_poisoned;
+  assign seg_job = out_job_reg;
+  assign seg_addr = out_addr_reg;
+  assign seg_bytes = out_bytes_reg;
+  assign seg_row = out_row_reg;
+  assign seg_last = out_last_reg;
+  assign seg_vector = out_vector_reg;
 
-  assign store_idle = !cmd_valid && !s1_valid_reg && !walk_active_reg && !out_valid_reg;
+  assign store_idle = !cmd_valid && !s1_valid_reg && !walk_active_reg && !out_valid_reg &&
+      !read_valid_reg;
 
 endmodule

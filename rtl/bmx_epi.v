@@ -38,14 +38,19 @@ module bmx_epi (
     input  wire [            4:0] seg_row,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                   seg_last,
+    input  wire                   seg_vector,
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    // c input and column vectors are not read yet
+    output wire       cin_free_valid,
+    output wire [6:0] cin_free_words,
+    output wire       vec_idle,
+
     input wire                        rw_valid,
     input wire [     `BMX_DEST_W-1:0] rw_dest,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // ring and vector addresses are eight and seven bits
     input wire [`BMX_DEST_ADDR_W-1:0] rw_addr,
-    input wire [     `BMX_DATA_W-1:0] rw_data,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire [     `BMX_DATA_W-1:0] rw_data,
 
     output wire                   wq_valid,
     input  wire                   wq_ready,
@@ -71,16 +76,36 @@ module bmx_epi (
   localparam STRB_W = `BMX_STRB_W;
   localparam ACC_W = `BMX_ACC_W;
   localparam LANES = DATA_W / ACC_W;
-  localparam SEG_W = JOB_W + ADDR_W + 13 + 1 + 1;
+  localparam SEG_W = JOB_W + ADDR_W + 13 + 1 + 1 + 1;
   localparam WORD_IN_W = JOB_W + 1 + 6 + 1 + DATA_W;
-  localparam CONVERT_LAT = 6;
+  localparam CONVERT_LAT = 25;
+  localparam RING_AW = 8;
+  localparam RING_WORDS = 256;
+  localparam VEC_AW = 6;
+  localparam VEC_WORDS = 64;
+  localparam ROW_WORDS_W = 7;
   localparam META_W = 1 + 1 + 1 + 1 + LANES + 5 + 2 + JOB_W + 8;
+  localparam STEP_W = 1 + JOB_W + 2 + 1 + RING_AW + 2 + 1 + ROW_WORDS_W + VEC_AW;
+  localparam STEP_WORDS = VEC_AW;
+  localparam STEP_RELEASE = STEP_WORDS + ROW_WORDS_W;
+  localparam STEP_PART = STEP_RELEASE + 1;
+  localparam STEP_RING = STEP_PART + 2;
+  localparam STEP_USE = STEP_RING + RING_AW;
+  localparam STEP_SIZE = STEP_USE + 1;
+  localparam STEP_JOB = STEP_SIZE + 2;
+  localparam STEP_FP = STEP_JOB + JOB_W;
+  localparam SCALE_READ = 1;
+  localparam BIAS_READ = 5;
+  localparam RING_READ = 9;
 
   // per-job epilogue settings
   reg [2:0] out_fmt_reg[0:JOBS-1];
   reg relu_reg[0:JOBS-1];
   reg to_fp_reg[0:JOBS-1];
   reg [1:0] size_reg[0:JOBS-1];
+  reg c_in_reg[0:JOBS-1];
+  reg scale_en_reg[0:JOBS-1];
+  reg bias_en_reg[0:JOBS-1];
 
   wire [2:0] ctx_out_fmt = ctx_desc[`BMX_CTL_OUT_FMT];
   wire ctx_fp_out = (ctx_out_fmt == `BMX_OUT_FP32) || (ctx_out_fmt == `BMX_OUT_BF16) ||
@@ -98,9 +123,12 @@ module bmx_epi (
   always @(posedge clk) begin
     if (ctx_valid) begin
       out_fmt_reg[ctx_job] <= ctx_out_fmt;
-      relu_reg[ctx_job]    <= ctx_desc[`BMX_CTL_RELU];
-      to_fp_reg[ctx_job]   <= ctx_fp_out || ctx_desc[`BMX_CTL_COL_SCALE] || ctx_desc[`BMX_CTL_BIAS];
-      size_reg[ctx_job]    <= ctx_size;
+      relu_reg[ctx_job] <= ctx_desc[`BMX_CTL_RELU];
+      to_fp_reg[ctx_job] <= ctx_fp_out || ctx_desc[`BMX_CTL_COL_SCALE] || ctx_desc[`BMX_CTL_BIAS];
+      size_reg[ctx_job] <= ctx_size;
+      c_in_reg[ctx_job] <= ctx_desc[`BMX_CTL_C_IN];
+      scale_en_reg[ctx_job] <= ctx_desc[`BMX_CTL_COL_SCALE];
+      bias_en_reg[ctx_job] <= ctx_desc[`BMX_CTL_BIAS];
     end
   end
 
@@ -119,7 +147,7 @@ module bmx_epi (
       .flush  (flush),
       .s_valid(seg_valid),
       .s_ready(seg_ready),
-      .s_data ({seg_job, seg_addr, seg_bytes, seg_row[0], seg_last}),
+      .s_data ({seg_job, seg_addr, seg_bytes, seg_row[0], seg_last, seg_vector}),
       .m_valid(seg_head_valid),
       .m_ready(seg_head_pop),
       .m_data (seg_head),
@@ -134,8 +162,9 @@ module bmx_epi (
   wire [      12:0] sq_bytes;
   wire              sq_parity;
   wire              sq_last;
+  wire              sq_vector;
 
-  assign {sq_job, sq_addr, sq_bytes, sq_parity, sq_last} = seg_head;
+  assign {sq_job, sq_addr, sq_bytes, sq_parity, sq_last, sq_vector} = seg_head;
 
   // segment shape
   reg pre_valid_reg;
@@ -149,6 +178,10 @@ module bmx_epi (
   reg [5:0] pre_need_reg;
   reg [5:0] pre_drain_reg;
   reg [2:0] pre_lanes_reg;
+  reg pre_c_in_reg;
+  reg [ROW_WORDS_W-1:0] pre_ring_words_reg;
+  reg pre_vector_reg;
+  reg [ROW_WORDS_W:0] pre_vector_need_reg;
 
   wire [1:0] sq_size = size_reg[sq_job];
   /* verilator lint_off UNUSEDSIGNAL */
@@ -156,13 +189,22 @@ module bmx_epi (
   wire [12:0] sq_elems = sq_bytes >> sq_size;
   wire [12:0] sq_elem_last = sq_elems - 13'd1;
   wire [12:0] sq_byte_end = {8'd0, sq_addr[4:0]} + sq_bytes - 13'd1;
+  wire [12:0] sq_ring_words = (sq_bytes + 13'd31) >> 5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ROW_WORDS_W-1:0] sq_vector_words = {1'b0, sq_elem_last[8:3]} + 7'd1;
+  wire sq_scale_en = scale_en_reg[sq_job];
+  wire sq_bias_en = bias_en_reg[sq_job];
+  /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire row_room;
   wire [7:0] row_start;
   wire pre_poisoned = poison[pre_job_reg];
   reg ctx_active_reg[0:1];
-  wire pre_go = pre_valid_reg && !pre_poisoned && !ctx_active_reg[pre_ctx_reg] && row_room;
+  reg [ROW_WORDS_W:0] vector_count_reg;
+  wire vector_ready = !pre_vector_reg || (vector_count_reg == pre_vector_need_reg);
+  wire pre_go = pre_valid_reg && !pre_poisoned && !ctx_active_reg[pre_ctx_reg] && row_room &&
+      vector_ready;
   wire pre_move = !pre_valid_reg || pre_go || pre_poisoned;
 
   assign seg_head_pop = seg_head_valid && pre_move;
@@ -177,16 +219,45 @@ module bmx_epi (
 
   always @(posedge clk) begin
     if (seg_head_pop) begin
-      pre_job_reg   <= sq_job;
-      pre_addr_reg  <= sq_addr;
-      pre_end_reg   <= sq_addr + {{(ADDR_W - 13) {1'b0}}, sq_bytes};
-      pre_ctx_reg   <= sq_parity;
-      pre_last_reg  <= sq_last;
-      pre_size_reg  <= sq_size;
+      pre_job_reg <= sq_job;
+      pre_addr_reg <= sq_addr;
+      pre_end_reg <= sq_addr + {{(ADDR_W - 13) {1'b0}}, sq_bytes};
+      pre_ctx_reg <= sq_parity;
+      pre_last_reg <= sq_last;
+      pre_size_reg <= sq_size;
       pre_beats_reg <= sq_byte_end[11:5] + 7'd1;
-      pre_need_reg  <= sq_elem_last[8:3];
+      pre_need_reg <= sq_elem_last[8:3];
       pre_drain_reg <= {sq_elem_last[8:5], 2'b11};
       pre_lanes_reg <= sq_elem_last[2:0];
+      pre_c_in_reg <= c_in_reg[sq_job];
+      pre_ring_words_reg <= sq_ring_words[ROW_WORDS_W-1:0];
+      pre_vector_reg <= sq_vector && (sq_scale_en || sq_bias_en);
+      pre_vector_need_reg <= ((sq_scale_en && sq_bias_en) ? {sq_vector_words, 1'b0} :
+          {1'b0, sq_vector_words});
+    end
+  end
+
+  // column vector words of the block, counted as they arrive
+  wire vector_write = rw_valid && (rw_dest == `BMX_DEST_VECTOR);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      vector_count_reg <= {(ROW_WORDS_W + 1) {1'b0}};
+    end else if (pre_go && pre_vector_reg) begin
+      vector_count_reg <= {(ROW_WORDS_W + 1) {1'b0}};
+    end else if (vector_write) begin
+      vector_count_reg <= vector_count_reg + 1'b1;
+    end
+  end
+
+  // c input ring, filled in segment order
+  reg [RING_AW-1:0] ring_read_ptr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ring_read_ptr_reg <= {RING_AW{1'b0}};
+    end else if (pre_go && pre_c_in_reg) begin
+      ring_read_ptr_reg <= ring_read_ptr_reg + {1'b0, pre_ring_words_reg};
     end
   end
 
@@ -216,18 +287,21 @@ module bmx_epi (
   end
 
   // row contexts, one per row parity
-  reg  [    JOB_W-1:0] ctx_job_reg   [0:1];
-  reg  [          4:0] ctx_offset_reg[0:1];
-  reg  [          1:0] ctx_size_reg  [0:1];
-  reg  [          5:0] ctx_need_reg  [0:1];
-  reg  [          5:0] ctx_drain_reg [0:1];
-  reg  [          2:0] ctx_lanes_reg [0:1];
-  reg  [          7:0] ctx_start_reg [0:1];
+  reg  [      JOB_W-1:0] ctx_job_reg       [0:1];
+  reg  [            4:0] ctx_offset_reg    [0:1];
+  reg  [            1:0] ctx_size_reg      [0:1];
+  reg  [            5:0] ctx_need_reg      [0:1];
+  reg  [            5:0] ctx_drain_reg     [0:1];
+  reg  [            2:0] ctx_lanes_reg     [0:1];
+  reg  [            7:0] ctx_start_reg     [0:1];
+  reg                    ctx_c_in_reg      [0:1];
+  reg  [    RING_AW-1:0] ctx_ring_reg      [0:1];
+  reg  [ROW_WORDS_W-1:0] ctx_ring_words_reg[0:1];
 
   // accumulator words
-  wire                 word_valid;
-  wire                 word_pop;
-  wire [WORD_IN_W-1:0] word_head;
+  wire                   word_valid;
+  wire                   word_pop;
+  wire [  WORD_IN_W-1:0] word_head;
 
   bmx_fifo #(
       .WIDTH(WORD_IN_W),
@@ -257,13 +331,59 @@ module bmx_epi (
 
   assign {wh_job, wh_ctx, wh_word, wh_fp, wh_data} = word_head;
 
-  wire wh_poisoned = poison[wh_job];
-  assign word_pop = word_valid && (wh_poisoned || ctx_active_reg[wh_ctx]);
-  wire word_use = word_valid && !wh_poisoned && ctx_active_reg[wh_ctx];
-
   wire [1:0] wh_size = ctx_size_reg[wh_ctx];
   wire wh_needed = (wh_word <= ctx_need_reg[wh_ctx]);
   wire wh_final = (wh_word == ctx_need_reg[wh_ctx]);
+
+  // ring word of this accumulator word, shared by two or four words of a narrow format
+  reg [RING_WORDS-1:0] ring_valid_reg;
+  reg [5:0] wh_ring_word;
+  reg [1:0] wh_c_part;
+  reg wh_ring_done;
+
+  always @(*) begin
+    case (wh_size)
+      2'd0: begin
+        wh_ring_word = {2'd0, wh_word[5:2]};
+        wh_c_part    = wh_word[1:0];
+        wh_ring_done = (wh_word[1:0] == 2'd3);
+      end
+      2'd1: begin
+        wh_ring_word = {1'b0, wh_word[5:1]};
+        wh_c_part    = {1'b0, wh_word[0]};
+        wh_ring_done = wh_word[0];
+      end
+      default: begin
+        wh_ring_word = wh_word;
+        wh_c_part    = 2'd0;
+        wh_ring_done = 1'b1;
+      end
+    endcase
+  end
+
+  wire [RING_AW-1:0] wh_ring = ctx_ring_reg[wh_ctx] + {2'd0, wh_ring_word};
+  wire wh_c_use = ctx_c_in_reg[wh_ctx] && wh_needed;
+  wire wh_c_ready = !wh_c_use || ring_valid_reg[wh_ring];
+
+  wire wh_poisoned = poison[wh_job];
+  assign word_pop = word_valid && (wh_poisoned || (ctx_active_reg[wh_ctx] && wh_c_ready));
+  wire word_use = word_valid && !wh_poisoned && ctx_active_reg[wh_ctx] && wh_c_ready;
+
+  wire ring_write = rw_valid && (rw_dest == `BMX_DEST_C_IN);
+  wire ring_clear = word_use && wh_c_use && (wh_ring_done || wh_final);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ring_valid_reg <= {RING_WORDS{1'b0}};
+    end else begin
+      if (ring_clear) begin
+        ring_valid_reg[wh_ring] <= 1'b0;
+      end
+      if (ring_write) begin
+        ring_valid_reg[rw_addr[RING_AW-1:0]] <= 1'b1;
+      end
+    end
+  end
   wire wh_row_end = (wh_word == ctx_drain_reg[wh_ctx]);
   wire wh_first = (wh_word == 6'd0);
   reg [4:0] wh_word_offset;
@@ -308,8 +428,118 @@ module bmx_epi (
       ctx_drain_reg[pre_ctx_reg]  <= pre_drain_reg;
       ctx_lanes_reg[pre_ctx_reg]  <= pre_lanes_reg;
       ctx_start_reg[pre_ctx_reg]  <= row_start;
+      ctx_c_in_reg[pre_ctx_reg]   <= pre_c_in_reg;
+      ctx_ring_reg[pre_ctx_reg]   <= ring_read_ptr_reg;
+      ctx_ring_words_reg[pre_ctx_reg] <= pre_ring_words_reg;
     end
   end
+
+  // ring and vector reads follow the word down the pipeline
+  reg [STEP_W-1:0] step_reg[0:RING_READ+1];
+  wire [STEP_W-1:0] step_in = {
+    wh_fp,
+    wh_job,
+    wh_size,
+    word_use && wh_c_use,
+    wh_ring,
+    wh_c_part,
+    word_use && wh_c_use && wh_final,
+    ctx_ring_words_reg[wh_ctx],
+    wh_word
+  };
+
+  integer t;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      for (t = 0; t < RING_READ + 2; t = t + 1) begin
+        step_reg[t] <= {STEP_W{1'b0}};
+      end
+    end else begin
+      step_reg[0] <= step_in;
+      for (t = 1; t < RING_READ + 2; t = t + 1) begin
+        step_reg[t] <= step_reg[t-1];
+      end
+    end
+  end
+
+  wire [VEC_AW-1:0] scale_addr = step_reg[SCALE_READ][VEC_AW-1:0];
+  wire [VEC_AW-1:0] bias_addr = step_reg[BIAS_READ][VEC_AW-1:0];
+  wire ring_read = step_reg[RING_READ][STEP_USE];
+  wire [RING_AW-1:0] ring_addr = step_reg[RING_READ][STEP_RING+:RING_AW];
+  wire ring_release = step_reg[RING_READ][STEP_RELEASE];
+  wire [ROW_WORDS_W-1:0] ring_release_words = step_reg[RING_READ][STEP_WORDS+:ROW_WORDS_W];
+  wire [1:0] c_part = step_reg[RING_READ+1][STEP_PART+:2];
+
+  // c input ring and column vectors
+  wire [DATA_W-1:0] ring_data;
+  wire [DATA_W-1:0] scale_data;
+  wire [DATA_W-1:0] bias_data;
+
+  bmx_ram_1r1w #(
+      .WORDS (RING_WORDS),
+      .WIDTH (DATA_W),
+      .ADDR_W(RING_AW)
+  ) u_ring (
+      .clk    (clk),
+      .wr_en  (ring_write),
+      .wr_addr(rw_addr[RING_AW-1:0]),
+      .wr_data(rw_data),
+      .rd_en  (ring_read),
+      .rd_addr(ring_addr),
+      .rd_data(ring_data)
+  );
+
+  bmx_ram_1r1w #(
+      .WORDS (VEC_WORDS),
+      .WIDTH (DATA_W),
+      .ADDR_W(VEC_AW)
+  ) u_scale (
+      .clk    (clk),
+      .wr_en  (vector_write && !rw_addr[VEC_AW]),
+      .wr_addr(rw_addr[VEC_AW-1:0]),
+      .wr_data(rw_data),
+      .rd_en  (1'b1),
+      .rd_addr(scale_addr),
+      .rd_data(scale_data)
+  );
+
+  bmx_ram_1r1w #(
+      .WORDS (VEC_WORDS),
+      .WIDTH (DATA_W),
+      .ADDR_W(VEC_AW)
+  ) u_bias (
+      .clk    (clk),
+      .wr_en  (vector_write && rw_addr[VEC_AW]),
+      .wr_addr(rw_addr[VEC_AW-1:0]),
+      .wr_data(rw_data),
+      .rd_en  (1'b1),
+      .rd_addr(bias_addr),
+      .rd_data(bias_data)
+  );
+
+  reg cin_free_valid_reg;
+  reg [ROW_WORDS_W-1:0] cin_free_words_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      cin_free_valid_reg <= 1'b0;
+    end else begin
+      cin_free_valid_reg <= ring_release;
+    end
+  end
+
+  always @(posedge clk) begin
+    cin_free_words_reg <= ring_release_words;
+  end
+
+  assign cin_free_valid = cin_free_valid_reg;
+  assign cin_free_words = cin_free_words_reg;
+
+  // c elements of each lane, picked from the ring word by format
+  wire [JOB_W-1:0] c_job = step_reg[RING_READ+1][STEP_JOB+:JOB_W];
+  wire [1:0] c_size = step_reg[RING_READ+1][STEP_SIZE+:2];
+  wire c_acc_fp = step_reg[RING_READ+1][STEP_FP];
 
   // conversion lanes
   wire [DATA_W-1:0] lane_out;
@@ -317,14 +547,39 @@ module bmx_epi (
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
-      bmx_epi_convert u_convert (
+      reg  [ACC_W-1:0] c_bits;
+      wire [ACC_W-1:0] c_value;
+
+      always @(*) begin
+        case (c_size)
+          2'd0: c_bits = {24'd0, ring_data[64*c_part+8*l+:8]};
+          2'd1: c_bits = {16'd0, ring_data[128*c_part[0]+16*l+:16]};
+          default: c_bits = ring_data[ACC_W*l+:ACC_W];
+        endcase
+      end
+
+      bmx_epi_c_convert u_c_convert (
           .clk       (clk),
-          .in_value  (wh_data[ACC_W*l+:ACC_W]),
-          .in_fp     (wh_fp),
-          .in_to_fp  (to_fp_reg[wh_job]),
-          .in_out_fmt(out_fmt_reg[wh_job]),
-          .in_relu   (relu_reg[wh_job]),
-          .out_value (lane_out[ACC_W*l+:ACC_W])
+          .in_bits   (c_bits),
+          .in_out_fmt(out_fmt_reg[c_job]),
+          .in_to_fp  (c_acc_fp || to_fp_reg[c_job]),
+          .out_value (c_value)
+      );
+
+      bmx_epi_convert u_convert (
+          .clk        (clk),
+          .in_value   (wh_data[ACC_W*l+:ACC_W]),
+          .in_fp      (wh_fp),
+          .in_to_fp   (to_fp_reg[wh_job]),
+          .in_out_fmt (out_fmt_reg[wh_job]),
+          .in_relu    (relu_reg[wh_job]),
+          .in_scale_en(scale_en_reg[wh_job]),
+          .in_bias_en (bias_en_reg[wh_job]),
+          .in_c_en    (c_in_reg[wh_job]),
+          .scale      (scale_data[ACC_W*l+:ACC_W]),
+          .bias       (bias_data[ACC_W*l+:ACC_W]),
+          .c_value    (c_value),
+          .out_value  (lane_out[ACC_W*l+:ACC_W])
       );
     end
   endgenerate
@@ -517,6 +772,9 @@ module bmx_epi (
       pipe_busy = pipe_busy || meta_reg[k][META_W-1];
     end
   end
+
+  assign vec_idle = !seg_head_valid && !pre_valid_reg && !ctx_active_reg[0] && !ctx_active_reg[1] &&
+      !pipe_busy;
 
   assign epi_idle = !seg_head_valid && !pre_valid_reg && !word_valid && !ctx_active_reg[0] &&
       !ctx_active_reg[1] && !pipe_busy && burst_idle;

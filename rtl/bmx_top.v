@@ -127,6 +127,10 @@ module bmx_top (
   wire [               12:0] seg_bytes;
   wire [                4:0] seg_row;
   wire                       seg_last;
+  wire                       seg_vector;
+  wire                       cin_free_valid;
+  wire [                6:0] cin_free_words;
+  wire                       vec_idle;
 
   // read requests
   wire                       rq_valid;
@@ -426,6 +430,10 @@ module bmx_top (
       .seg_bytes      (seg_bytes),
       .seg_row        (seg_row),
       .seg_last       (seg_last),
+      .seg_vector     (seg_vector),
+      .cin_free_valid (cin_free_valid),
+      .cin_free_words (cin_free_words),
+      .vec_idle       (vec_idle),
       .agen_idle      (agen_idle)
   );
 
@@ -637,6 +645,10 @@ module bmx_top (
       .seg_bytes  (seg_bytes),
       .seg_row    (seg_row),
       .seg_last   (seg_last),
+      .seg_vector (seg_vector),
+      .cin_free_valid (cin_free_valid),
+      .cin_free_words (cin_free_words),
+      .vec_idle   (vec_idle),
       .rw_valid   (rw_valid),
       .rw_dest    (rw_dest),
       .rw_addr    (rw_addr),

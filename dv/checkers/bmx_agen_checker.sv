@@ -32,7 +32,10 @@ module bmx_agen_checker (
     input wire                        store_start,
     input wire                        store_at_end,
     input wire                        store_at_first,
-    input wire                        store_at_base
+    input wire                        store_at_base,
+    input wire [                 8:0] ring_free,
+    input wire                        vector_pending,
+    input wire                        walk_active
 );
 
   default clocking cb @(posedge clk);
@@ -57,12 +60,23 @@ module bmx_agen_checker (
   a_rq_bytes :
   assert property (rq_valid |-> (rq_bytes != 13'd0) && (rq_bytes <= 13'd4096));
   a_rq_dest :
-  assert property (rq_valid |-> (rq_dest >= `BMX_DEST_SPAD_A) && (rq_dest <= `BMX_DEST_SCALE_B));
+  assert property (rq_valid |-> (rq_dest >= `BMX_DEST_SPAD_A) && (rq_dest <= `BMX_DEST_VECTOR));
   a_scale_pitch :
   assert property (rq_valid && (rq_dest >= `BMX_DEST_SCALE_A) |-> (rq_pitch == 5'd0) &&
       (rq_dest_addr < 12'd256));
   a_spad_pitch :
   assert property (rq_valid && (rq_dest <= `BMX_DEST_SPAD_B) |-> (rq_pitch != 5'd0));
+
+  // c input and column vector reads
+  a_c_in_bytes :
+  assert property (rq_valid && (rq_dest == `BMX_DEST_C_IN) |-> rq_bytes <= 13'd2048);
+  a_vector_shape :
+  assert property (rq_valid && (rq_dest == `BMX_DEST_VECTOR) |-> (rq_bytes <= 13'd2048) &&
+      ((rq_dest_addr == 12'd0) || (rq_dest_addr == 12'd64)));
+  a_ring_free :
+  assert property (ring_free <= 9'd256);
+  a_vector_before_rows :
+  assert property (vector_pending |-> !walk_active);
 
   // segment handshake
   a_seg_hold :
@@ -114,6 +128,10 @@ module bmx_agen_checker (
   cover property (seg_valid && !seg_ready);
   c_st_accept :
   cover property (st_valid && st_ready);
+  c_ring_full :
+  cover property (walk_active && (ring_free < 9'd128));
+  c_vector_read :
+  cover property (rq_valid && rq_ready && (rq_dest == `BMX_DEST_VECTOR));
 
 endmodule
 
@@ -149,5 +167,8 @@ bind bmx_agen bmx_agen_checker u_agen_checker (
     .store_start    (u_store.s1_load),
     .store_at_end   (u_store.s1_at_end),
     .store_at_first (u_store.s1_at_first),
-    .store_at_base  (u_store.s1_at_base)
+    .store_at_base  (u_store.s1_at_base),
+    .ring_free      (u_store.ring_free_reg),
+    .vector_pending (u_store.scale_todo_reg || u_store.bias_todo_reg),
+    .walk_active    (u_store.walk_active_reg)
 );

@@ -27,7 +27,11 @@ module bmx_epi_checker (
     input wire                   first_present,
     input wire                   second_en,
     input wire                   second_present,
-    input wire [            8:0] free_beats
+    input wire [            8:0] free_beats,
+    input wire                   ring_write,
+    input wire                   ring_write_live,
+    input wire                   c_wait,
+    input wire [            7:0] vector_count
 );
 
   default clocking cb @(posedge clk);
@@ -87,6 +91,12 @@ module bmx_epi_checker (
   a_space :
   assert property (free_beats <= 9'd256);
 
+  // c input ring and column vectors
+  a_ring_no_overwrite :
+  assert property (ring_write |-> !ring_write_live);
+  a_vector_count :
+  assert property (vector_count <= 8'd128);
+
   a_idle :
   assert property (epi_idle |-> !wq_valid && !wd_valid);
   a_flush_idle :
@@ -100,35 +110,41 @@ module bmx_epi_checker (
   cover property (wq_valid && wq_ready && (wq_len == 4'd15));
   c_done :
   cover property (st_done);
+  c_c_wait :
+  cover property (c_wait);
 
 endmodule
 
 bind bmx_epi bmx_epi_checker u_epi_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .poison        (poison),
-    .flush         (flush),
-    .ep_valid      (ep_valid),
-    .ep_ready      (ep_ready),
-    .seg_valid     (seg_valid),
-    .seg_ready     (seg_ready),
-    .wq_valid      (wq_valid),
-    .wq_ready      (wq_ready),
-    .wq_addr       (wq_addr),
-    .wq_len        (wq_len),
-    .wq_job        (wq_job),
-    .wd_valid      (wd_valid),
-    .wd_ready      (wd_ready),
-    .wd_data       (wd_data),
-    .wd_strb       (wd_strb),
-    .wd_last       (wd_last),
-    .st_done       (st_done),
-    .epi_idle      (epi_idle),
-    .word_use      (word_use),
-    .word_job_match(ctx_job_reg[wh_ctx] == wh_job),
-    .first_en      (u_burst.first_en),
-    .first_present (u_burst.present_reg[u_burst.first_slot]),
-    .second_en     (u_burst.second_en),
-    .second_present(u_burst.present_reg[u_burst.second_slot]),
-    .free_beats    (free_beats)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .poison         (poison),
+    .flush          (flush),
+    .ep_valid       (ep_valid),
+    .ep_ready       (ep_ready),
+    .seg_valid      (seg_valid),
+    .seg_ready      (seg_ready),
+    .wq_valid       (wq_valid),
+    .wq_ready       (wq_ready),
+    .wq_addr        (wq_addr),
+    .wq_len         (wq_len),
+    .wq_job         (wq_job),
+    .wd_valid       (wd_valid),
+    .wd_ready       (wd_ready),
+    .wd_data        (wd_data),
+    .wd_strb        (wd_strb),
+    .wd_last        (wd_last),
+    .st_done        (st_done),
+    .epi_idle       (epi_idle),
+    .word_use       (word_use),
+    .word_job_match (ctx_job_reg[wh_ctx] == wh_job),
+    .first_en       (u_burst.first_en),
+    .first_present  (u_burst.present_reg[u_burst.first_slot]),
+    .second_en      (u_burst.second_en),
+    .second_present (u_burst.present_reg[u_burst.second_slot]),
+    .free_beats     (free_beats),
+    .ring_write     (ring_write),
+    .ring_write_live(ring_valid_reg[rw_addr[7:0]]),
+    .c_wait         (word_valid && ctx_active_reg[wh_ctx] && !wh_c_ready),
+    .vector_count   (vector_count_reg)
 );
