@@ -148,10 +148,13 @@ module bmx_axi_wr (
   reg [OUT_W-1:0] out_reg;
   reg [OUT_W-1:0] out_next;
 
+  // a record can issue in the cycle it arrives
+  wire rec_ask = (rec_state_reg == REC_WAIT_AW) || rec_in;
+  wire rec_direct;
   wire aw_free = !awvalid_reg || m_axi_awready;
   wire aw_room = (out_reg != OUT_MAX[OUT_W-1:0]);
-  wire issue_rec = aw_free && aw_room && (rec_state_reg == REC_WAIT_AW);
-  wire issue_data = aw_free && aw_room && (rec_state_reg != REC_WAIT_AW) && hdr_valid &&
+  wire issue_rec = aw_free && aw_room && rec_ask;
+  wire issue_data = aw_free && aw_room && !rec_ask && hdr_valid &&
       (full_bursts_reg != {(BUF_AW + 1) {1'b0}});
   wire issue = issue_rec || issue_data;
   assign hdr_pop = issue_data;
@@ -184,7 +187,7 @@ module bmx_axi_wr (
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (1'b0),
-      .s_valid(issue),
+      .s_valid(issue && !rec_direct),
       .s_ready(worder_ready),
       .s_data ({issue_rec, issue_rec ? {LEN_W{1'b0}} : hdr_len}),
       .m_valid(worder_valid),
@@ -218,10 +221,12 @@ module bmx_axi_wr (
   reg fetch_last_reg;
 
   wire [2:0] wout_level;
-  /* verilator lint_off UNUSEDSIGNAL */  // the fetch rule keeps a free entry, the checker watches it
   wire wout_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire worder_rec = worder_data[LEN_W];
+
+  // an issued record with no data beat ahead of it goes straight to the write data queue
+  assign rec_direct = issue_rec && !worder_valid && !fetch_valid_reg && wout_ready;
+  wire [DATA_W-1:0] rec_beat = rec_in ? rec_data : rec_data_reg;
   wire [LEN_W-1:0] worder_len = worder_data[LEN_W-1:0];
   wire fetch = worder_valid && (({1'b0, wout_level} + {3'd0, fetch_valid_reg}) < 4'd4);
   wire fetch_last = worder_rec || (fetch_beat_reg == worder_len);
@@ -229,7 +234,8 @@ module bmx_axi_wr (
   assign buf_read   = fetch && !worder_rec;
   assign worder_pop = fetch && fetch_last;
 
-  wire [WOUT_W-1:0] wout_in = fetch_rec_reg ? {rec_data_reg, {STRB_W{1'b1}}, 1'b1} :
+  wire [WOUT_W-1:0] wout_in = rec_direct ? {rec_beat, {STRB_W{1'b1}}, 1'b1} :
+      fetch_rec_reg ? {rec_data_reg, {STRB_W{1'b1}}, 1'b1} :
       {buf_rd_data[DATA_W-1:0], buf_rd_data[BUF_W-1:DATA_W], fetch_last_reg};
   wire wout_valid;
   wire [WOUT_W-1:0] wout_data;
@@ -242,7 +248,7 @@ module bmx_axi_wr (
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (1'b0),
-      .s_valid(fetch_valid_reg),
+      .s_valid(fetch_valid_reg || rec_direct),
       .s_ready(wout_ready),
       .s_data (wout_in),
       .m_valid(wout_valid),
@@ -266,12 +272,18 @@ module bmx_axi_wr (
     rec_state_next = rec_state_reg;
     case (rec_state_reg)
       REC_EMPTY: begin
-        if (rec_in) begin
+        if (rec_direct) begin
+          rec_state_next = REC_EMPTY;
+        end else if (issue_rec) begin
+          rec_state_next = REC_WAIT_W;
+        end else if (rec_in) begin
           rec_state_next = REC_WAIT_AW;
         end
       end
       REC_WAIT_AW: begin
-        if (issue_rec) begin
+        if (rec_direct) begin
+          rec_state_next = REC_EMPTY;
+        end else if (issue_rec) begin
           rec_state_next = REC_WAIT_W;
         end
       end
@@ -287,8 +299,8 @@ module bmx_axi_wr (
     awlen_next   = awlen_reg;
     if (issue) begin
       awvalid_next = 1'b1;
-      awaddr_next  = issue_rec ? rec_addr_reg : hdr_addr;
-      awlen_next   = issue_rec ? {LEN_W{1'b0}} : hdr_len;
+      awaddr_next  = issue_rec ? (rec_in ? rec_addr[`BMX_ADDR_W-1:OFFSET_W] : rec_addr_reg) : hdr_addr;
+      awlen_next = issue_rec ? {LEN_W{1'b0}} : hdr_len;
     end else if (m_axi_awready) begin
       awvalid_next = 1'b0;
     end
@@ -343,8 +355,6 @@ module bmx_axi_wr (
   reg wdone_valid_reg;
   reg [JOB_W-1:0] wdone_job_reg;
   reg [1:0] wdone_resp_reg;
-  reg rec_done_valid_reg;
-  reg [1:0] rec_done_resp_reg;
 
   wire b_rec = border_data[JOB_W];
   wire [JOB_W-1:0] b_job = border_data[JOB_W-1:0];
@@ -355,26 +365,24 @@ module bmx_axi_wr (
   always @(posedge clk) begin
     if (!rst_n) begin
       wdone_valid_reg <= 1'b0;
-      rec_done_valid_reg <= 1'b0;
     end else begin
       wdone_valid_reg <= b_fire && !b_rec;
-      rec_done_valid_reg <= b_fire && b_rec;
     end
   end
 
   always @(posedge clk) begin
     if (b_fire) begin
-      wdone_job_reg <= b_job;
+      wdone_job_reg  <= b_job;
       wdone_resp_reg <= b_resp;
-      rec_done_resp_reg <= b_resp;
     end
   end
 
   assign wdone_valid = rst_n && wdone_valid_reg;
   assign wdone_job = wdone_job_reg;
   assign wdone_resp = wdone_resp_reg;
-  assign rec_done_valid = rst_n && rec_done_valid_reg;
-  assign rec_done_resp = rec_done_resp_reg;
+  // the record response goes to the host unregistered, a cycle sooner
+  assign rec_done_valid = rst_n && b_fire && b_rec;
+  assign rec_done_resp = b_resp;
 
   // bursts of each tag between header and response
   wire [JOBS-1:0] pend_busy;
@@ -405,6 +413,6 @@ module bmx_axi_wr (
   assign write_idle = !hdr_valid && (buf_count_reg == {(BUF_AW + 1) {1'b0}}) &&
       (full_bursts_reg == {(BUF_AW + 1) {1'b0}}) && (rec_state_reg == REC_EMPTY) && !awvalid_reg &&
       !worder_valid && !fetch_valid_reg && !wout_valid && (out_reg == {OUT_W{1'b0}}) &&
-      !wdone_valid_reg && !rec_done_valid_reg;
+      !wdone_valid_reg;
 
 endmodule
