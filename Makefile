@@ -7,7 +7,7 @@ JOBS ?= 4
 INC := -Irtl/include
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test test-unit test-top test-perf model synth clean
+.PHONY: all lint elab test test-unit test-top test-perf mutants mutants-all model synth clean
 
 all: lint elab test
 
@@ -32,6 +32,16 @@ test-top:
 
 test-perf:
 	dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/perf.list $(JOBS)
+
+# mutant rows of the units whose share is complete: the array and the row
+# accumulate units (row 16 is waived as equivalent, see the mutants page)
+MUTANTS_CI := 4 6 8 9 17 18 19 20 21 22 23 24 25
+
+mutants:
+	python3 scripts/mutants.py run -j $(JOBS) --build $(BUILD)/mutants $(MUTANTS_CI)
+
+mutants-all:
+	python3 scripts/mutants.py run -j $(JOBS) --build $(BUILD)/mutants-all
 
 model:
 	model/run.sh $(BUILD)/model
