@@ -65,181 +65,184 @@ module bmx_top (
   localparam COLS = `BMX_COLS;
 
   // job hand-over and completion
-  wire                       job_valid;
-  wire                       job_ready;
-  wire [  `BMX_DESC_W-1:0]   job_desc;
-  wire [ `BMX_INDEX_W-1:0]   job_index;
-  wire                       done_valid;
-  wire                       done_ready;
-  wire [                7:0] done_code;
-  wire [                1:0] done_resp;
-  wire                       rec_ok;
-  wire                       abort;
-  wire                       seq_idle;
+  wire                        job_valid;
+  wire                        job_ready;
+  wire [     `BMX_DESC_W-1:0] job_desc;
+  wire [    `BMX_INDEX_W-1:0] job_index;
+  wire                        done_valid;
+  wire                        done_ready;
+  wire [                 7:0] done_code;
+  wire [                 1:0] done_resp;
+  wire                        rec_ok;
+  wire                        abort;
+  wire                        seq_idle;
 
   // job context
-  wire                       ctx_valid;
-  wire [   `BMX_JOB_W-1:0]   ctx_job;
-  wire [  `BMX_DESC_W-1:0]   ctx_desc;
-  wire [    `BMX_JOBS-1:0]   poison;
-  wire                       flush;
+  wire                        ctx_valid;
+  wire [      `BMX_JOB_W-1:0] ctx_job;
+  wire [     `BMX_DESC_W-1:0] ctx_desc;
+  wire [       `BMX_JOBS-1:0] poison;
+  wire                        flush;
 
   // unit idle
-  wire                       agen_idle;
-  wire                       axi_idle;
-  wire                       spad_idle;
-  wire                       racc_idle;
-  wire                       epi_idle;
+  wire                        agen_idle;
+  wire                        axi_idle;
+  wire                        spad_idle;
+  wire                        racc_idle;
+  wire                        epi_idle;
 
   // loads
-  wire                       ld_valid;
-  wire                       ld_ready;
-  wire [   `BMX_JOB_W-1:0]   ld_job;
-  wire [                1:0] ld_kind;
-  wire                       ld_half;
-  wire [`BMX_TILE_IDX_W-1:0] ld_tm0;
-  wire [`BMX_TILE_IDX_W-1:0] ld_tn0;
-  wire [                4:0] ld_bm;
-  wire [                4:0] ld_bn;
-  wire [   `BMX_DIM_W-1:0]   ld_k0;
-  wire [                8:0] ld_kv;
-  wire [                4:0] ld_pitch;
-  wire [  `BMX_BANK_AW-1:0]  ld_base;
-  wire                       ld_issued;
-  wire                       ld_issued_half;
-  wire [                1:0] ld_issued_kind;
-  wire [               10:0] ld_issued_count;
+  wire                        ld_valid;
+  wire                        ld_ready;
+  wire [      `BMX_JOB_W-1:0] ld_job;
+  wire [                 1:0] ld_kind;
+  wire                        ld_half;
+  wire [ `BMX_TILE_IDX_W-1:0] ld_tm0;
+  wire [ `BMX_TILE_IDX_W-1:0] ld_tn0;
+  wire [                 4:0] ld_bm;
+  wire [                 4:0] ld_bn;
+  wire [      `BMX_DIM_W-1:0] ld_k0;
+  wire [                 8:0] ld_kv;
+  wire [                 4:0] ld_pitch;
+  wire [    `BMX_BANK_AW-1:0] ld_base;
+  wire                        ld_issued;
+  wire                        ld_issued_half;
+  wire [                 1:0] ld_issued_kind;
+  wire [                10:0] ld_issued_count;
 
   // stores
-  wire                       st_valid;
-  wire                       st_ready;
-  wire [   `BMX_JOB_W-1:0]   st_job;
-  wire [`BMX_TILE_IDX_W-1:0] st_tm;
-  wire [`BMX_TILE_IDX_W-1:0] st_tn0;
-  wire [                4:0] st_bn;
-  wire                       st_first;
-  wire                       st_done;
-  wire [   `BMX_JOB_W-1:0]   st_done_job;
-  wire                       seg_valid;
-  wire                       seg_ready;
-  wire [   `BMX_JOB_W-1:0]   seg_job;
-  wire [  `BMX_ADDR_W-1:0]   seg_addr;
-  wire [               12:0] seg_bytes;
-  wire [                4:0] seg_row;
-  wire                       seg_last;
-  wire                       seg_vector;
-  wire                       cin_free_valid;
-  wire [                6:0] cin_free_words;
-  wire                       vec_idle;
+  wire                        st_valid;
+  wire                        st_ready;
+  wire [      `BMX_JOB_W-1:0] st_job;
+  wire [ `BMX_TILE_IDX_W-1:0] st_tm;
+  wire [ `BMX_TILE_IDX_W-1:0] st_tn0;
+  wire [                 4:0] st_bn;
+  wire                        st_first;
+  wire                        st_done;
+  wire [      `BMX_JOB_W-1:0] st_done_job;
+  wire                        seg_valid;
+  wire                        seg_ready;
+  wire [      `BMX_JOB_W-1:0] seg_job;
+  wire [     `BMX_ADDR_W-1:0] seg_addr;
+  wire [                12:0] seg_bytes;
+  wire [                 4:0] seg_row;
+  wire                        seg_last;
+  wire                        seg_vector;
+  wire                        cin_free_valid;
+  wire [                 6:0] cin_free_words;
+  wire                        vec_idle;
 
   // read requests
-  wire                       rq_valid;
-  wire                       rq_ready;
-  wire [  `BMX_ADDR_W-1:0]   rq_addr;
-  wire [               12:0] rq_bytes;
-  wire [   `BMX_JOB_W-1:0]   rq_job;
-  wire [  `BMX_DEST_W-1:0]   rq_dest;
+  wire                        rq_valid;
+  wire                        rq_ready;
+  wire [     `BMX_ADDR_W-1:0] rq_addr;
+  wire [                12:0] rq_bytes;
+  wire [      `BMX_JOB_W-1:0] rq_job;
+  wire [     `BMX_DEST_W-1:0] rq_dest;
   wire [`BMX_DEST_ADDR_W-1:0] rq_dest_addr;
-  wire [                4:0] rq_pitch;
-  wire [                2:0] rq_wrap_bank;
-  wire                       dq_valid;
-  wire                       dq_ready;
-  wire [  `BMX_ADDR_W-1:0]   dq_addr;
-  wire [               12:0] dq_bytes;
+  wire [                 4:0] rq_pitch;
+  wire [                 2:0] rq_wrap_bank;
+  wire                        dq_valid;
+  wire                        dq_ready;
+  wire [     `BMX_ADDR_W-1:0] dq_addr;
+  wire [                12:0] dq_bytes;
   wire [`BMX_DEST_ADDR_W-1:0] dq_dest_addr;
 
   // read data
-  wire                       rw_valid;
-  wire [  `BMX_DEST_W-1:0]   rw_dest;
+  wire                        rw_valid;
+  wire [     `BMX_DEST_W-1:0] rw_dest;
   wire [`BMX_DEST_ADDR_W-1:0] rw_addr;
-  wire [   `BMX_JOB_W-1:0]   rw_job;
-  wire [  `BMX_DATA_W-1:0]   rw_data;
-  wire                       rdone_valid;
-  wire [  `BMX_DEST_W-1:0]   rdone_dest;
+  // the word's tag belongs to the read data bus, though no unit needs it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      `BMX_JOB_W-1:0] rw_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [     `BMX_DATA_W-1:0] rw_data;
+  wire                        rdone_valid;
+  wire [     `BMX_DEST_W-1:0] rdone_dest;
   wire [`BMX_DEST_ADDR_W-1:0] rdone_addr;
-  wire [   `BMX_JOB_W-1:0]   rdone_job;
-  wire [                1:0] rdone_resp;
+  wire [      `BMX_JOB_W-1:0] rdone_job;
+  wire [                 1:0] rdone_resp;
 
   // writes
-  wire                       wq_valid;
-  wire                       wq_ready;
-  wire [  `BMX_ADDR_W-1:0]   wq_addr;
-  wire [                3:0] wq_len;
-  wire [   `BMX_JOB_W-1:0]   wq_job;
-  wire                       wd_valid;
-  wire                       wd_ready;
-  wire [  `BMX_DATA_W-1:0]   wd_data;
-  wire [  `BMX_STRB_W-1:0]   wd_strb;
-  wire                       wd_last;
-  wire [    `BMX_JOBS-1:0]   wr_pending;
-  wire                       wdone_valid;
-  wire [   `BMX_JOB_W-1:0]   wdone_job;
-  wire [                1:0] wdone_resp;
-  wire                       rec_valid;
-  wire                       rec_ready;
-  wire [  `BMX_ADDR_W-1:0]   rec_addr;
-  wire [  `BMX_DATA_W-1:0]   rec_data;
-  wire                       rec_done_valid;
-  wire [                1:0] rec_done_resp;
+  wire                        wq_valid;
+  wire                        wq_ready;
+  wire [     `BMX_ADDR_W-1:0] wq_addr;
+  wire [                 3:0] wq_len;
+  wire [      `BMX_JOB_W-1:0] wq_job;
+  wire                        wd_valid;
+  wire                        wd_ready;
+  wire [     `BMX_DATA_W-1:0] wd_data;
+  wire [     `BMX_STRB_W-1:0] wd_strb;
+  wire                        wd_last;
+  wire [       `BMX_JOBS-1:0] wr_pending;
+  wire                        wdone_valid;
+  wire [      `BMX_JOB_W-1:0] wdone_job;
+  wire [                 1:0] wdone_resp;
+  wire                        rec_valid;
+  wire                        rec_ready;
+  wire [     `BMX_ADDR_W-1:0] rec_addr;
+  wire [     `BMX_DATA_W-1:0] rec_data;
+  wire                        rec_done_valid;
+  wire [                 1:0] rec_done_resp;
 
   // compute
-  wire                       cmp_valid;
-  wire                       cmp_ready;
-  wire [   `BMX_JOB_W-1:0]   cmp_job;
-  wire                       cmp_half;
-  wire [                3:0] cmp_ti;
-  wire [                3:0] cmp_tj;
-  wire [                3:0] cmp_groups;
-  wire [                5:0] cmp_kv_last;
-  wire [                5:0] cmp_mv;
-  wire [                5:0] cmp_nv;
-  wire [  `BMX_SLOT_W-1:0]   cmp_slot;
-  wire                       cmp_first;
-  wire                       cmp_last;
-  wire                       cmp_release;
-  wire [                4:0] cmp_a_pitch;
-  wire [                4:0] cmp_b_pitch;
-  wire [  `BMX_BANK_AW-1:0]  cmp_b_base;
-  wire                       half_free;
-  wire                       half_free_id;
+  wire                        cmp_valid;
+  wire                        cmp_ready;
+  wire [      `BMX_JOB_W-1:0] cmp_job;
+  wire                        cmp_half;
+  wire [                 3:0] cmp_ti;
+  wire [                 3:0] cmp_tj;
+  wire [                 3:0] cmp_groups;
+  wire [                 5:0] cmp_kv_last;
+  wire [                 5:0] cmp_mv;
+  wire [                 5:0] cmp_nv;
+  wire [     `BMX_SLOT_W-1:0] cmp_slot;
+  wire                        cmp_first;
+  wire                        cmp_last;
+  wire                        cmp_release;
+  wire [                 4:0] cmp_a_pitch;
+  wire [                 4:0] cmp_b_pitch;
+  wire [    `BMX_BANK_AW-1:0] cmp_b_base;
+  wire                        half_free;
+  wire                        half_free_id;
 
   // array streams
-  wire [         ROWS*8-1:0] arr_a_code;
-  wire [         COLS*8-1:0] arr_b_code;
-  wire [         ROWS*2-1:0] arr_a_fmt;
-  wire [           ROWS-1:0] arr_a_last;
-  wire [           ROWS-1:0] row_valid;
+  wire [          ROWS*8-1:0] arr_a_code;
+  wire [          COLS*8-1:0] arr_b_code;
+  wire [          ROWS*2-1:0] arr_a_fmt;
+  wire [            ROWS-1:0] arr_a_last;
+  wire [            ROWS-1:0] row_valid;
   wire [ROWS*`BMX_GSUM_W-1:0] row_sum;
-  wire [           ROWS-1:0] row_nan;
-  wire [           ROWS-1:0] row_pinf;
-  wire [           ROWS-1:0] row_ninf;
+  wire [            ROWS-1:0] row_nan;
+  wire [            ROWS-1:0] row_pinf;
+  wire [            ROWS-1:0] row_ninf;
 
   // group control
-  wire                       grp_valid;
-  wire [   `BMX_JOB_W-1:0]   grp_job;
-  wire [  `BMX_SLOT_W-1:0]   grp_slot;
-  wire                       grp_first;
-  wire                       grp_last;
-  wire [                1:0] grp_fmt;
-  wire [         ROWS*8-1:0] grp_ascale;
-  wire [                7:0] grp_bscale;
+  wire                        grp_valid;
+  wire [      `BMX_JOB_W-1:0] grp_job;
+  wire [     `BMX_SLOT_W-1:0] grp_slot;
+  wire                        grp_first;
+  wire                        grp_last;
+  wire [                 1:0] grp_fmt;
+  wire [          ROWS*8-1:0] grp_ascale;
+  wire [                 7:0] grp_bscale;
 
   // drain
-  wire                       dr_valid;
-  wire                       dr_ready;
-  wire [   `BMX_JOB_W-1:0]   dr_job;
-  wire [  `BMX_SLOT_W-1:0]   dr_slot0;
-  wire [                4:0] dr_bn;
-  wire [                5:0] dr_mv;
-  wire                       dr_done;
-  wire                       ep_valid;
-  wire                       ep_ready;
-  wire [   `BMX_JOB_W-1:0]   ep_job;
-  wire [                4:0] ep_row;
-  wire [                5:0] ep_word;
-  wire                       ep_fp;
-  wire [  `BMX_DATA_W-1:0]   ep_data;
-  wire                       ep_last;
+  wire                        dr_valid;
+  wire                        dr_ready;
+  wire [      `BMX_JOB_W-1:0] dr_job;
+  wire [     `BMX_SLOT_W-1:0] dr_slot0;
+  wire [                 4:0] dr_bn;
+  wire [                 5:0] dr_mv;
+  wire                        dr_done;
+  wire                        ep_valid;
+  wire                        ep_ready;
+  wire [      `BMX_JOB_W-1:0] ep_job;
+  wire [                 4:0] ep_row;
+  wire [                 5:0] ep_word;
+  wire                        ep_fp;
+  wire [     `BMX_DATA_W-1:0] ep_data;
+  wire                        ep_last;
 
   bmx_host u_host (
       .clk           (clk),
@@ -623,49 +626,49 @@ module bmx_top (
   );
 
   bmx_epi u_epi (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ctx_valid  (ctx_valid),
-      .ctx_job    (ctx_job),
-      .ctx_desc   (ctx_desc),
-      .poison     (poison),
-      .flush      (flush),
-      .ep_valid   (ep_valid),
-      .ep_ready   (ep_ready),
-      .ep_job     (ep_job),
-      .ep_row     (ep_row),
-      .ep_word    (ep_word),
-      .ep_fp      (ep_fp),
-      .ep_data    (ep_data),
-      .ep_last    (ep_last),
-      .seg_valid  (seg_valid),
-      .seg_ready  (seg_ready),
-      .seg_job    (seg_job),
-      .seg_addr   (seg_addr),
-      .seg_bytes  (seg_bytes),
-      .seg_row    (seg_row),
-      .seg_last   (seg_last),
-      .seg_vector (seg_vector),
-      .cin_free_valid (cin_free_valid),
-      .cin_free_words (cin_free_words),
-      .vec_idle   (vec_idle),
-      .rw_valid   (rw_valid),
-      .rw_dest    (rw_dest),
-      .rw_addr    (rw_addr),
-      .rw_data    (rw_data),
-      .wq_valid   (wq_valid),
-      .wq_ready   (wq_ready),
-      .wq_addr    (wq_addr),
-      .wq_len     (wq_len),
-      .wq_job     (wq_job),
-      .wd_valid   (wd_valid),
-      .wd_ready   (wd_ready),
-      .wd_data    (wd_data),
-      .wd_strb    (wd_strb),
-      .wd_last    (wd_last),
-      .st_done    (st_done),
-      .st_done_job(st_done_job),
-      .epi_idle   (epi_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx_valid     (ctx_valid),
+      .ctx_job       (ctx_job),
+      .ctx_desc      (ctx_desc),
+      .poison        (poison),
+      .flush         (flush),
+      .ep_valid      (ep_valid),
+      .ep_ready      (ep_ready),
+      .ep_job        (ep_job),
+      .ep_row        (ep_row),
+      .ep_word       (ep_word),
+      .ep_fp         (ep_fp),
+      .ep_data       (ep_data),
+      .ep_last       (ep_last),
+      .seg_valid     (seg_valid),
+      .seg_ready     (seg_ready),
+      .seg_job       (seg_job),
+      .seg_addr      (seg_addr),
+      .seg_bytes     (seg_bytes),
+      .seg_row       (seg_row),
+      .seg_last      (seg_last),
+      .seg_vector    (seg_vector),
+      .cin_free_valid(cin_free_valid),
+      .cin_free_words(cin_free_words),
+      .vec_idle      (vec_idle),
+      .rw_valid      (rw_valid),
+      .rw_dest       (rw_dest),
+      .rw_addr       (rw_addr),
+      .rw_data       (rw_data),
+      .wq_valid      (wq_valid),
+      .wq_ready      (wq_ready),
+      .wq_addr       (wq_addr),
+      .wq_len        (wq_len),
+      .wq_job        (wq_job),
+      .wd_valid      (wd_valid),
+      .wd_ready      (wd_ready),
+      .wd_data       (wd_data),
+      .wd_strb       (wd_strb),
+      .wd_last       (wd_last),
+      .st_done       (st_done),
+      .st_done_job   (st_done_job),
+      .epi_idle      (epi_idle)
   );
 
 endmodule
