@@ -69,11 +69,12 @@ Reads use ``arid`` 0 to 15. The engine accepts read data of different IDs in
 any order and interleaved beat by beat, and expects the bursts of one ID to
 return in the order they were issued. At most 64 read bursts are outstanding,
 and at most four on one ID. ``rready`` is high whenever the engine is out of
-reset, except for single cycles in which a beat completes two scratchpad words
-of one short row.
+reset, except for single cycles after a beat that completes two words of one
+request (the last word of a request that starts at a nonzero byte offset and
+ends inside that beat). It is never low in two consecutive cycles.
 
 Writes use ``awid`` 0, so write responses return in issue order. At most eight
-write bursts are outstanding. An address is issued only once every data beat of
+write bursts are outstanding, completion records included. An address is issued only once every data beat of
 its burst is buffered inside the engine, so ``wvalid`` stays high from the first
 to the last beat of a burst unless ``wready`` is low. Write data may be sent
 before its address. Byte strobes are set exactly for the bytes of C that the
@@ -156,7 +157,8 @@ to a register that is writable only while idle is ignored with SLVERR when
      - RW while idle
      - 0
      - Bits 4:0, log2 of the number of ring entries, 1 to 16. A value of 0
-       is taken as 1, and values above 16 as 16.
+       is used as 1, and values above 16 as 16. The register reads back the
+       value written.
    * - 0x020
      - RING_TAIL
      - RW
@@ -191,8 +193,9 @@ to a register that is writable only while idle is ignored with SLVERR when
      - Number of completion records written since reset
 
 ``STATUS.busy`` is set from the moment a descriptor is requested until its
-completion record has its write response, and while any AXI transaction of the
-engine is outstanding. A write to RING_BASE_LO, RING_BASE_HI or RING_SIZE that
+completion record has its write response, and while any job or AXI transaction
+is inside the engine. It can stay low for a few cycles after a RING_TAIL
+write, before the first request. A write to RING_BASE_LO, RING_BASE_HI or RING_SIZE that
 takes effect also sets RING_HEAD, RING_TAIL and the internal fetch pointer to 0,
 so a ring set up again without a reset starts at entry 0.
 
@@ -202,8 +205,10 @@ Descriptor ring
 The ring holds 2^n descriptors of 64 bytes at RING_BASE + 64·index. The
 engine owns the entries from RING_HEAD up to RING_TAIL (exclusive, modulo the
 ring size), so at most 2^n − 1 jobs are queued. Software writes descriptors
-and then writes RING_TAIL. The engine reads up to four descriptors ahead of the
-job it is completing, checks each one, and starts the valid ones in ring order.
+and then writes RING_TAIL. The engine holds up to four fetched descriptors that
+have not yet started, checks each one, and starts the valid ones in ring order.
+Together with the jobs already running, it can read up to eight entries past
+RING_HEAD.
 A descriptor is read after the RING_TAIL write that covers it has completed,
 and it is read exactly once per pass around the ring unless a halt discards it
 (see Errors). Clearing ``CTRL.enable`` stops new fetches, and jobs already
@@ -415,9 +420,10 @@ round to nearest even and follow IEEE 754.
    even. Otherwise the value stays an integer.
 2. Column scale: the value is multiplied by the FP32 column scale of n.
 3. Bias: the FP32 bias of n is added.
-4. C input: the C element, read in the output format and converted exactly to
-   the value's type (FP32 or INT32), is added. The integer addition saturates
-   to the INT32 range.
+4. C input: the C element, read in the output format and converted to the
+   value's type, is added. The conversion is exact except for an INT32 C
+   element going to FP32, which rounds to nearest even. The integer addition
+   saturates to the INT32 range.
 5. ReLU: a negative value, −0 included, becomes +0. NaN stays NaN.
 6. Conversion to the output format.
 
@@ -573,8 +579,10 @@ error record always finds the engine halted.
 A completion record write error halts the engine with code 0xFF, ERROR_INFO
 holding the index of that record, once every outstanding transaction has
 finished. Every later job is discarded. RING_HEAD advances past the job whose
-record failed, and the resume restarts at RING_HEAD. ``IRQ_STATUS.error`` is
-set when the halt takes effect.
+record failed, JOB_COUNT does not change, and the resume restarts at
+RING_HEAD. ``IRQ_STATUS.error`` is set when the halt takes effect. If the
+error record of a halt itself fails, the code becomes 0xFF, and a resume
+written before that failure is dropped, so software must write it again.
 
 Targets
 -------

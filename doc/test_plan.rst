@@ -79,11 +79,14 @@ takes ``+MAX_CYCLES=N`` to change the watchdog.
    * - List
      - Contents
    * - ``dv/tests/cases/regress.list``
-     - INT8 jobs through the ring, the per-landing suite
+     - INT8 jobs through the ring, AXI errors, reset under traffic, halt
+       and resume, and deep queues, the per-landing suite
+   * - ``dv/tests/cases/long.list``
+     - Directed shapes and sequences that run for about a minute each
    * - ``dv/tests/cases/pending.list``
-     - Tests of features that are still being built (errors, reset under
-       traffic, backpressure, transposed operands, floating-point formats,
-       epilogue)
+     - Tests of features that are still being built (backpressure,
+       transposed operands, floating-point formats, epilogue) and tests
+       that fail on the current design
    * - ``dv/tests/cases/perf.list``
      - The utilization runs at M = N = 512 and K = 1,024
 
@@ -182,9 +185,10 @@ Tests
        job completes, the failed job gets its error record, the last two are
        discarded and run after the resume, and a clean queue follows.
    * - ``reset_traffic``
-     - Reset at three points of a four-job queue, a register read in the
-       first cycle after reset, reset values, no traffic while disabled, and
-       a clean queue afterwards
+     - Reset at three points of a four-job queue, a register write or read
+       in the first cycle after reset, memory readies held high through
+       reset, reset values, no traffic while disabled, and a clean queue
+       afterwards
    * - ``ready_random``
      - Random INT8 queues under 10% random deassertion of every ready and
        valid of the memory model
@@ -204,6 +208,45 @@ Tests
    * - ``epilogue``
      - Every output format from INT8, E4M3 and MXFP4 inputs with ReLU, C
        input, column scale and bias, and an INT32 C input that saturates
+   * - ``scale_read_error``, ``record_write_error``
+     - As ``axi_read_error``, with the error on an MX scale read of an MXFP4
+       job (code 0x12), or on the completion record of the second job (code
+       0xFF). A failed record leaves its slot unchanged, is not counted in
+       ``JOB_COUNT``, and ``RING_HEAD`` moves past it.
+   * - ``record_path_big``, ``record_path_delay``
+     - A 128×128×256 job followed by 32×32×32 jobs, and two 32×32×32 jobs
+       whose first record response takes 150 extra cycles, with write
+       responses of 50 to 300 cycles and a 400,000-cycle watchdog
+   * - ``error_last_panel``
+     - SLVERR on an A read in the last panel of a 64×64×512 job, returned
+       1,500 cycles late so that the next job is already loading. After the
+       resume the discarded jobs write C exactly once.
+   * - ``malformed_prefetched``
+     - A malformed descriptor behind a long job with two descriptors behind
+       it already fetched, then resume
+   * - ``int8_thin``, ``mxfp4_thin``
+     - M = 480 with N = 32 and the mirror shape in INT8 with K of 300 and
+       520, and MXFP4 with B transposed at M = 32, N = 480, K = 256 and
+       with A transposed at M = 480, N = 32
+   * - ``mxfp4_then_int8``
+     - MXFP4 at M = N = 128, K = 352 with natural A, followed in the same
+       doorbell by an INT8 job with transposed A
+   * - ``chain``
+     - An INT8-output job whose C is A of the next, fenced job, and two
+       jobs on one C target, where the second is held by the C gate
+   * - ``queue_deep``
+     - Seven mixed shapes in one doorbell, at least four descriptors
+       fetched before the first record, then seven more across the ring end
+   * - ``irq_control``
+     - ``IRQ_ENABLE`` masking of done and error, and ``CTRL.enable``
+       cleared with seven jobs queued. Every descriptor read before the
+       engine goes idle is completed, and the rest run once enable is set
+       again.
+   * - ``early_resume``
+     - ``CTRL.resume`` written as soon as the error record appears in
+       memory, before its response and the interrupt, with 250-cycle
+       reads. The resume is taken and the discarded jobs run without a
+       second one.
 
 Cover points
 ------------
@@ -230,11 +273,23 @@ Cover points
      - ``ring_wrap``
    * - Each validation code, each AXI error source and each response type
      - ``malformed``, ``axi_read_error``, ``axi_write_error``,
-       ``descriptor_read_error``
+       ``descriptor_read_error``, ``scale_read_error``,
+       ``record_write_error``
    * - E5M2 infinity, E4M3 NaN and an E8M0 NaN scale
      - ``fp8_e5m2``, ``fp8_e4m3``, ``mxfp4``
    * - Reset with reads, writes and records in flight
      - ``reset_traffic``
+   * - A record held behind slow write responses with the next job's C
+       waiting
+     - ``record_path_big``, ``record_path_delay``
+   * - An error while the next job loads, and a malformed descriptor with
+       the next one fetched
+     - ``error_last_panel``, ``malformed_prefetched``
+   * - Panel rows padded to whole words in thin blocks
+     - ``int8_thin``, ``mxfp4_thin``
+   * - Read-after-write through a fence and write-after-write through the
+       C gate
+     - ``chain``
 
 The cover points are reached by construction and are not yet collected as
 coverage data.
@@ -255,3 +310,9 @@ specification leaves room.
   the ``irq`` of the last completion as its end.
 * A write burst that gets an error response is taken not to change
   memory. Its bytes still count as written by the engine.
+* A completion record that gets an error response is not counted in
+  ``JOB_COUNT``, because the register counts records written. The job
+  behind that record wrote all of its C, which is checked.
+* At most eight descriptors past ``RING_HEAD`` are fetched (four held
+  and four running), so clearing ``CTRL.enable`` while fourteen long jobs
+  are queued in a 16-entry ring must leave some of them unfetched.

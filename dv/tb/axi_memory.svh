@@ -11,6 +11,8 @@ class axi_memory;
   // timing and backpressure
   int read_latency = 20;
   int write_latency = 10;
+  int write_jitter = 0;
+  bit ready_in_reset = 0;
   int read_jitter = 4;
   int arready_stall_percent = 0;
   int awready_stall_percent = 0;
@@ -29,6 +31,16 @@ class axi_memory;
   } error_range_t;
   error_range_t error_ranges[$];
   int unsigned  error_hits;
+
+  // extra write response delay by address, taken once per range
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;
+    bit is_write;
+    int cycles;
+    bit used;
+  } delay_range_t;
+  delay_range_t delay_ranges[$];
 
   // transaction logs
   typedef struct {
@@ -106,6 +118,26 @@ class axi_memory;
     error_ranges.push_back(range);
   endfunction
 
+  function void add_delay(longint unsigned low, longint unsigned high, bit is_write, int cycles);
+    delay_range_t range;
+    range.is_write = is_write;
+    range.low = low;
+    range.high = high;
+    range.cycles = cycles;
+    range.used = 0;
+    delay_ranges.push_back(range);
+  endfunction
+
+  function int extra_delay(longint unsigned low, longint unsigned high, bit is_write);
+    foreach (delay_ranges[i]) begin
+      if (!delay_ranges[i].used && delay_ranges[i].is_write == is_write && low <= delay_ranges[i].high && high >= delay_ranges[i].low) begin
+        delay_ranges[i].used = 1;
+        return delay_ranges[i].cycles;
+      end
+    end
+    return 0;
+  endfunction
+
   function void clear_errors();
     error_ranges.delete();
   endfunction
@@ -167,9 +199,9 @@ class axi_memory;
       @(posedge vif.clk);
       if (!sys.rst_n) begin
         reset_state();
-        vif.arready <= 0;
-        vif.awready <= 0;
-        vif.wready  <= 0;
+        vif.arready <= ready_in_reset;
+        vif.awready <= ready_in_reset;
+        vif.wready  <= ready_in_reset;
         vif.rvalid  <= 0;
         vif.bvalid  <= 0;
         continue;
@@ -211,7 +243,8 @@ class axi_memory;
       burst.beats = vif.arlen + 1;
       burst.sent = 0;
       burst.ready_cycle = sys.cycle + read_latency +
-          (read_jitter > 0 ? $urandom_range(read_jitter) : 0);
+          (read_jitter > 0 ? $urandom_range(read_jitter) : 0) +
+          extra_delay(vif.araddr, vif.araddr + 32 * (vif.arlen + 1) - 1, 0);
       if (read_queue[vif.arid].size() > 0 &&
           burst.ready_cycle < read_queue[vif.arid][$].ready_cycle)
         burst.ready_cycle = read_queue[vif.arid][$].ready_cycle;
@@ -335,7 +368,8 @@ class axi_memory;
           end
         end
       end
-      response.ready_cycle = sys.cycle + write_latency;
+      response.ready_cycle = sys.cycle + write_latency +
+          (write_jitter > 0 ? $urandom_range(write_jitter) : 0) + extra_delay(low, high, 1);
       response.log_index = address.log_index;
       write_log[address.log_index].resp = response.resp;
       response_queue.push_back(response);

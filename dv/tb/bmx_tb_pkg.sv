@@ -66,6 +66,12 @@ package bmx_tb_pkg;
   `include "test_float.svh"
   `include "test_epilogue.svh"
   `include "test_model_check.svh"
+  `include "test_record_path.svh"
+  `include "test_error_pipeline.svh"
+  `include "test_shape_list.svh"
+  `include "test_chain.svh"
+  `include "test_queue.svh"
+  `include "test_early_resume.svh"
   `include "test_select.svh"
 
 endpackage

@@ -16,6 +16,7 @@ class env;
   job pending[int unsigned];
   int unsigned job_count;
   bit auto_resume = 1;
+  bit check_halted = 1;
   int unsigned errors_seen;
   bit [7:0] last_error_code;
   int unsigned last_error_index;
@@ -117,7 +118,8 @@ class env;
     else descriptor_submissions[ring_base+64*longint'(tail)] = 1;
     code = ref_model::validate(j);
     if (code != 0) j.expected_code = code;
-    if (j.expected_code == 0) ref_model::compute(j, image, j.expected);
+    // a job whose record fails still writes its whole C
+    if (j.expected_code == 0 || j.expected_code == 8'hFF) ref_model::compute(j, image, j.expected);
     if (dump_dir != "" && j.expected_code == 0) dump_inputs(j);
     pending[tail] = j;
     tail = (tail + 1) % ring_entries;
@@ -169,7 +171,7 @@ class env;
         else write_reg(REG_IRQ_STATUS, 32'h2);
       end
       if (error_seen) begin
-        check_halt();
+        if (check_halted) check_halt();
         if (stop_on_error) return;
         if (auto_resume) write_reg(REG_CTRL, 32'h3);
       end
@@ -177,13 +179,25 @@ class env;
   endtask
 
   function void complete(job j);
+    // a failed record leaves its slot as it was and is not counted
+    if (j.expected_code == 8'hFF) begin
+      board.check_no_record(j, comp_base);
+      board.expect_bytes(comp_base + 32 * longint'(j.ring_index), 32);
+      board.check_c(j);
+      board.expect_c(j, 1);
+      errors_seen++;
+      descriptors_discarded = 1;
+      last_error_code = j.expected_code;
+      last_error_index = j.ring_index;
+      return;
+    end
     job_count++;
     board.check_record(j, comp_base, job_count);
     board.expect_bytes(comp_base + 32 * longint'(j.ring_index), 32);
     if (j.expected_code == 0) begin
-      board.check_c(j);
+      if (j.check_result) board.check_c(j);
       board.expect_c(j, 1);
-      if (dump_dir != "") dump_output(j);
+      if (dump_dir != "" && j.check_result) dump_output(j);
     end else begin
       errors_seen++;
       descriptors_discarded = 1;

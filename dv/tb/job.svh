@@ -32,6 +32,7 @@ class job;
   bit [31:0] expected[];
   longint submit_cycle;
   bit follows_record = 1;
+  bit check_result = 1;
 
   function string describe();
     return $sformatf(

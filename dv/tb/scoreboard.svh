@@ -83,6 +83,17 @@ class scoreboard;
     records_checked++;
   endfunction
 
+  function void check_no_record(job j, longint unsigned comp_base);
+    bit [255:0] actual;
+    actual = image.get_beat(comp_base + 32 * longint'(j.ring_index));
+    if (actual != 0)
+      tb_error(
+          $sformatf(
+          "record %0d of job %0d is %h after its write failed", j.ring_index, j.number, actual[63:0]
+          ));
+    records_checked++;
+  endfunction
+
   // the record follows every data write response of its job, and the job's
   // C traffic follows the previous record's response
   function void check_order(job j, longint unsigned record_addr);
@@ -103,6 +114,10 @@ class scoreboard;
     first_c_access = -1;
     foreach (memory.write_log[i]) begin
       if (memory.write_log[i].accept_cycle < j.submit_cycle) continue;
+      // a later job writing the same C follows this record
+      if (!j.check_result &&
+          memory.write_log[i].accept_cycle > memory.write_log[record_entry].accept_cycle)
+        continue;
       if (memory.write_log[i].addr + 32 * memory.write_log[i].beats <= c_low ||
           memory.write_log[i].addr > c_high)
         continue;

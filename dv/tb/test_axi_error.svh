@@ -30,6 +30,10 @@ class test_axi_error extends test_base;
     jobs.push_back(make(64, 64, 512));
     jobs.push_back(make(64, 32, 96));
     jobs.push_back(make(32, 64, 33));
+    if (kind == 3) begin
+      jobs[1] = e.builder.create(64, 64, 512, IN_MXFP4, OUT_FP32);
+      e.builder.place(jobs[1]);
+    end
     target = jobs[1];
     resp   = $urandom_range(1) ? 2'b10 : 2'b11;
     case (kind)
@@ -42,6 +46,16 @@ class test_axi_error extends test_base;
         addr = target.c_address(40, 5);
         e.memory.add_error(addr, addr, 1, resp);
         target.expected_code = 8'h15;
+      end
+      3: begin
+        addr = target.b_scale_base + 9 * target.n + 17;
+        e.memory.add_error(addr, addr, 0, resp);
+        target.expected_code = 8'h12;
+      end
+      4: begin
+        addr = e.comp_base + 32 * 1 + 8;
+        e.memory.add_error(addr, addr, 1, resp);
+        target.expected_code = 8'hFF;
       end
       default: begin
         addr = e.ring_base + 64 * 1 + 40;

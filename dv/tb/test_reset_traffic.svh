@@ -4,8 +4,9 @@ class test_reset_traffic extends test_base;
   endfunction
 
   virtual function void configure();
-    e.memory.read_latency  = 30;
-    e.memory.write_latency = 30;
+    e.memory.read_latency   = 30;
+    e.memory.write_latency  = 30;
+    e.memory.ready_in_reset = 1;
   endfunction
 
   function job make(int unsigned m, int unsigned n, int unsigned k);
@@ -31,6 +32,13 @@ class test_reset_traffic extends test_base;
       foreach (jobs[i]) e.board.expect_c(jobs[i], 0);
       e.board.allow_bytes(e.comp_base, 32 * e.ring_entries);
       e.reset_dut($urandom_range(1, 4));
+
+      // the first access after reset is a write in odd rounds, a read otherwise
+      if (round % 2 == 1) begin
+        e.write_reg(REG_IRQ_ENABLE, 32'h3);
+        e.expect_reg(REG_IRQ_ENABLE, 32'h3);
+        e.write_reg(REG_IRQ_ENABLE, 32'h0);
+      end
       e.expect_reg(REG_ID, ID_VALUE);
       e.expect_reg(REG_STATUS, 0);
       e.expect_reg(REG_RING_HEAD, 0);

@@ -106,6 +106,16 @@ class test_select;
         t = new(e, name, 2);
         return t;
       end
+      "scale_read_error": begin
+        test_axi_error t;
+        t = new(e, name, 3);
+        return t;
+      end
+      "record_write_error": begin
+        test_axi_error t;
+        t = new(e, name, 4);
+        return t;
+      end
       "reset_traffic": begin
         test_reset_traffic t;
         t = new(e, name);
@@ -133,6 +143,51 @@ class test_select;
       end
       "model_check": begin
         test_model_check t;
+        t = new(e, name);
+        return t;
+      end
+      "record_path_big": begin
+        test_record_path t;
+        t = new(e, name, 0);
+        return t;
+      end
+      "record_path_delay": begin
+        test_record_path t;
+        t = new(e, name, 1);
+        return t;
+      end
+      "error_last_panel": begin
+        test_error_pipeline t;
+        t = new(e, name, 0);
+        return t;
+      end
+      "malformed_prefetched": begin
+        test_error_pipeline t;
+        t = new(e, name, 1);
+        return t;
+      end
+      "int8_thin", "mxfp4_thin", "mxfp4_then_int8": begin
+        test_shape_list t;
+        t = new(e, name, name);
+        return t;
+      end
+      "chain": begin
+        test_chain t;
+        t = new(e, name);
+        return t;
+      end
+      "queue_deep": begin
+        test_queue t;
+        t = new(e, name, 0);
+        return t;
+      end
+      "irq_control": begin
+        test_queue t;
+        t = new(e, name, 1);
+        return t;
+      end
+      "early_resume": begin
+        test_early_resume t;
         t = new(e, name);
         return t;
       end
