@@ -1,0 +1,91 @@
+Verification
+============
+
+Model checking
+--------------
+
+Two Murphi models check the ownership and ordering rules of the engine. They
+are run by ``make model`` outside CI with rumur, whose C output is compiled with
+``-O2 -mcx16``. A run fails on any assertion, invariant, liveness or deadlock
+error, on a cover statement that is never reached, or past five minutes.
+
+The message-level model (``model/bmx_order.m``) treats every unit as one step
+per message. It has three jobs of two K panels and two tiles, two halves and
+one injected error (read, C write or completion record). It checks half and
+slot ownership, the C gate, completion order, that no late read beat lands in
+a buffer after an error, that C is written at most once per job across a halt
+and resume, and that the ring always finishes. It explores 2,886 states in
+under a second.
+
+The pipeline model (``model/bmx_seq_pipe.m``) follows the sequencer cycle by
+cycle. One clock rule computes every register of the next cycle from the
+current one, and its parameters choose every input of that cycle: the ld, cmp,
+dr, st and done ready signals, a read completion, an ld_issued, or both for one
+kind, half_free, dr_done, st_done, a write response, the response to a
+completion record, and the next job. It holds the job tags, records, fail and
+abort registers, the half table with its load accounting, the load and compute
+walkers, the slot table, and the pending and busy drain queues. Only the stalls
+and bypasses of the sequencer's design are modelled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Value
+   * - Job tags
+     - 2
+   * - Jobs
+     - 2: a block of 2 tiles in 2 rows, then 2 blocks of 1 tile behind a
+       fence
+   * - K panels per block
+     - 2
+   * - Halves, slots
+     - 2, 2
+   * - Errors per run
+     - 1 (read, C write or record write, the last one raising abort)
+
+The pipeline model checks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Property
+   * - Ownership
+     - A half is never loaded, and no read data lands in it, while a compute
+       command still reads it. A first panel is built only on a free slot, and
+       a draining slot is never built. A half is never read before both kinds
+       have landed.
+   * - Data
+     - Every panel is computed exactly once for every tile. Every block row is
+       drained exactly once, after all of its panels. A good done follows every
+       panel and every row of its job.
+   * - Order
+     - Dones leave in ring order. A job stores only after the record of the
+       previous job has come back. A fence job starts loading only after every
+       earlier record has come back. At most one good record is owed.
+
+The pipeline model leaves out the MXFP4 scale kinds, edge tiles, jobs of more
+than one block column, read bursts of more than one completion per kind, and
+more than one load-side and one drain-side completion in the same cycle. Error
+codes and responses are not checked. The model comment lists the details.
+
+At this size the pipeline model explores 53,686 states in about 100 seconds
+on eight cores. It checks safety only. A liveness property that every job
+finishes was tried at three jobs and at two, and did not finish within five
+minutes at either size, so freedom from deadlock rests on the message-level
+model. Three jobs, which would let the tags wrap, ran past five minutes as
+well. Copies of the model with a planted fault were stopped by the matching check
+for a first panel built without a free slot and for a load started on a half
+that is still being read. A copy without the C gate was not caught: at two
+jobs the second job carries the fence, so it cannot load before the first
+job's record is back and the gate is never tested here. The C gate is
+checked by the message-level model, which catches the same fault, and by the
+top-level test ``chain``.
+
+Its first runs found three gaps in the environment
+rules that the sequencer relies on: a store completes only after the drain of
+its own row has been sent, a half may still be marked COMPUTING by a job that
+has already finished, and spad_idle must cover compute commands that carry no
+release, because the half of a poisoned job is freed by the flush without a
+half_free.
