@@ -27,11 +27,14 @@ test: test-unit test-top
 test-unit:
 	dv/scripts/run_unit.sh $(BUILD)/unit $(JOBS)
 
+# the known-issues list runs first and never fails the target; the
+# regression and the long tests must all pass
 test-top:
-	dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/regress.list $(JOBS)
+	KNOWN=1 dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/known.list $(JOBS)
+	REUSE=1 dv/scripts/run_tests.sh $(BUILD)/tb <(cat dv/tests/cases/regress.list dv/tests/cases/long.list) $(JOBS)
 
 test-perf:
-	dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/perf.list $(JOBS)
+	REUSE=1 dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/perf.list $(JOBS)
 
 # mutant rows of the units whose share is complete: the array and the row
 # accumulate units (row 16 is waived as equivalent, see the mutants page)

@@ -22,6 +22,12 @@ held while valid is high and ready is low. Signals named as pulses are high for
 one cycle per event. All units share ``clk`` and the synchronous active-low
 ``rst_n``.
 
+The hold rule has one exception. A command or request of a tag that has just
+been poisoned may be withdrawn before its handshake (``rq_valid``,
+``seg_valid``, ``wq_valid``, ``done_valid`` on an abort), and ``job_valid`` is
+withdrawn while an error done is offered or an abort is under way. Receivers
+never rely on such an offer being held.
+
 Jobs inside the engine carry a two-bit tag. The sequencer gives each accepted
 job the next tag in turn and reuses a tag only after that job has completed or
 has been discarded, so at most four jobs are inside the engine.
@@ -316,10 +322,14 @@ codes.
    * - ``arr_a_last[31:0]``
      - Per A lane: this element is K step 31 of its group
 
+Outside a group's window every lane carries a zero code, because a cell
+knows a group only by its end marker. The array checker asserts this.
+
 Row i of the array delivers the finished group sum of column j in cycle
 t0 + ``BMX_ARRAY_LAT`` + i + j on ``row_valid[i]``, ``row_sum`` (54 bits per
 row, two's complement at the format's fixed point), ``row_nan``,
-``row_pinf`` and ``row_ninf``.
+``row_pinf`` and ``row_ninf``. When a flag is set the sum is undefined and is
+ignored by the row units.
 
 Group control: scratchpad to row accumulate units
 -------------------------------------------------
@@ -436,6 +446,12 @@ column scale of block column c is in vector word c/8 and the bias in word
 
 Memories
 --------
+
+Besides the memories of the architecture, the epilogue holds a staging
+buffer of 256 beats (two 128 × 288 RAMs, about 9 KiB) so that two rows of a
+1 × 16 FP32 block can be packed at once, two 2 KiB vector RAMs for column
+scales and biases, and the 8 KiB C-input ring. The AXI master holds a write
+buffer of 32 beats.
 
 Every RAM is reached through ``bmx_ram_sp`` (single port, one-cycle read) or
 ``bmx_ram_1r1w`` (one read and one write port, one-cycle read). Flip-flop queues

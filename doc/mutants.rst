@@ -82,7 +82,12 @@ checker, ``int8_96x160x320`` for seq, ``int8_odd_strides`` for agen,
 Running
 -------
 
-``make mutants`` runs ``scripts/mutants.py run -j $(JOBS)``. Each mutant runs
+``make mutants``, which CI runs, takes the rows of the units whose own tests
+kill their whole share: the MAC array (rows 19 to 21) and the row accumulate
+units (rows 4, 6, 8, 9, 17, 18 and 22 to 25). Row 16 of the row accumulate
+units is waived as equivalent (see Results); it has not yet been proved with
+eqy. The other units' rows join CI once their survivors are killed.
+``make mutants-all`` runs every row. Each mutant runs
 in its own folder, and top-level mutants start first because their builds are
 the longest. One line is printed per mutant and the run ends with
 ``N passed, N failed``, where passed counts killed mutants.

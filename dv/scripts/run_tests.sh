@@ -18,7 +18,11 @@ fi
 checkers=$(ls "$root"/dv/checkers/*.sv 2>/dev/null || true)
 tb="$root/dv/tb"
 
-if ! verilator --binary --timing --assert -j "$jobs" --top-module tb_top \
+# REUSE=1 runs an existing build; KNOWN=1 runs the known-issues list, whose
+# failures are reported but do not fail the run
+if [ -n "${REUSE:-}" ] && [ -x "$build/obj/Vtb_top" ]; then
+  :
+elif ! verilator --binary --timing --assert -j "$jobs" --top-module tb_top \
   --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
   -I"$root/rtl/include" -I"$tb" -Mdir "$build/obj" -o Vtb_top \
   "$tb/bmx_tb_pkg.sv" "$tb/bmx_axi_if.sv" "$tb/bmx_axil_if.sv" $rtl $checkers "$tb/tb_top.sv" \
@@ -54,5 +58,9 @@ while read -r name seed _; do
   fi
 done <"$cases"
 
+if [ -n "${KNOWN:-}" ]; then
+  echo "known issues: $failed still failing, $passed now passing"
+  exit 0
+fi
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

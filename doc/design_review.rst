@@ -1,0 +1,140 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before any RTL was
+written. Each row below is a failing case that was worked through by hand, the
+fix that went into the design, and the test or run that now covers it. Rows 11
+to 14 come from a second review of the plan. A test named here runs in
+``make test`` (the regression and long lists) unless the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 26 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - The panel depth Kp was sized in bytes, but panel rows occupy whole
+       32-byte words. MXFP4 with M = 32, N = 512, K = 1,024 and B transposed
+       gave a 1 × 16 block with Kp = 224 and 272 words per bank. INT8 with
+       M = 480 and N = 32 overflowed the same way.
+     - high
+     - The Kp table counts words per bank, ceil(rows/8) × ceil(row bytes/32)
+       for each operand, at most 256 in all. MXFP4 Kp is a multiple of 64.
+     - ``int8_thin`` (480 × 32 and 32 × 480) and ``mxfp4_thin``. The
+       scratchpad checker asserts that every address stays inside its panel.
+       The MXFP4 1 × 16 shape of the finding is not yet a top-level test.
+   * - 2
+     - A beat can complete two words of one short unaligned row, and both
+       belong to one single-port bank (INT8 natural A with K = 33 and a stride
+       of 33, or N = 33 with a B stride of 33).
+     - high
+     - The second word waits in a one-word pending register and RREADY is low
+       for that cycle.
+     - ``int8_odd_strides``, with the scratchpad checker's bank-conflict
+       assertion and the testbench's RREADY check on
+   * - 3
+     - A completion record could wait behind held data bursts of the next job,
+       which wait for that record, and the engine hangs (a 128×128×256 job and
+       then a 32×32×32 job, or two 32×32×32 jobs with the first record's
+       response delayed).
+     - high
+     - Completion records have their own one-beat path, served ahead of data
+       bursts whose address has not been issued.
+     - ``record_path_big`` and ``record_path_delay``, with write responses of
+       50 to 300 cycles under the cycle watchdog
+   * - 4
+     - On an error the state of later jobs was undefined. A later job with C
+       input could write part of C before the halt and again after the
+       resume, and late beats could land in buffers of the restarted job.
+     - high
+     - The failing job and every later accepted job are poisoned. A C gate
+       opens only after a good record of the previous job. Buffers, slots and
+       IDs are freed, and the halt is set, only when every issued transaction
+       has finished. The resume restarts at the next descriptor with an empty
+       pipeline.
+     - ``error_last_panel``, ``malformed_prefetched``, ``chain`` and
+       ``make model`` (both models). The later job of ``error_last_panel``
+       has no C input.
+   * - 5
+     - Infinity times zero was not NaN (E5M2 A(0,3) = +inf, B(3,0) = +0).
+     - high
+     - The cell raises the group's NaN flag when an infinite operand meets a
+       zero.
+     - The array unit test, which runs every code pair of every format. The
+       top-level ``fp8_e5m2`` test includes the case.
+   * - 6
+     - Accumulator read-modify-write and tile drain met on one single-port
+       macro, and the array cannot wait.
+     - high
+     - Read-modify-write takes two fixed phases of an 8-cycle frame. The drain
+       uses the other phases and alternates between two row units.
+     - The row accumulate checker's port assertion, on in every top-level test
+       and in ``utilization``
+   * - 7
+     - The write side was missing from the budget. With BF16 output and a C
+       stride of 1,024 bytes each tile row left as a 2-beat burst.
+     - medium
+     - C leaves by block row, so a row segment is one burst of bn × 32
+       elements.
+     - ``utilization`` with 50-cycle write responses. The figure with
+       200-cycle write responses has not been measured.
+   * - 8
+     - About two 32-bit adds per stage do not fit the 2.22 ns clock, and the
+       cell's 54-bit group-sum loop could not be pipelined.
+     - high
+     - At most one 32-bit add plus about 0.5 ns of mux or shift per stage. The
+       group sum is kept in split-carry form and resolved at the row end.
+     - ``make synth``. The MAC cell alone has +706 ps of slack before
+       placement. The full design did not finish synthesis, and unit runs of
+       the control units fail on unbuffered fan-out (listed in the README).
+   * - 9
+     - The 32×32×32 latency budget had about 50 cycles of margin.
+     - medium
+     - Rows drain as soon as their values are final, the collection path adds
+       a few cycles, and the target is measured with dense layouts and INT32
+       output.
+     - ``latency`` measures 942 cycles, a missed target listed in the README.
+       The figure with strided C has not been measured.
+   * - 10
+     - The full array is over a million cells, and nothing in the plan could
+       be laid out at a smaller size.
+     - medium
+     - The array's rows and columns and the number of row units are
+       parameters. Layout runs unit by unit at reduced size.
+     - ``make lint`` builds the array at 4 × 4, and the array unit test runs
+       4 × 4, 8 × 8, 5 × 20 and 4 × 32. ``make pnr`` is not built.
+   * - 11
+     - The 3 KiB MX scale RAM overflows for blocks 13 to 15 tiles wide (MXFP4,
+       B transposed, M = 32, N = 480, K = 256 gives a 1 × 15 block with
+       Kp = 256 and 3,840 scale bytes).
+     - high
+     - Each scale RAM holds 4 KiB (8 groups of 16 tiles).
+     - ``mxfp4_thin`` (that shape and its mirror with A transposed)
+   * - 12
+     - A resume written after the error record but before the halt was set
+       would be lost and the ring would hang.
+     - medium
+     - The halt is set before the error record is issued, and a resume while
+       halted is remembered until the record's response.
+     - ``early_resume``
+   * - 13
+     - Setting up a new ring without a reset kept the old head, so stale
+       descriptors ran.
+     - high
+     - A write to RING_BASE or RING_SIZE sets the head, the tail and the fetch
+       pointer to 0.
+     - ``ring_setup`` (rings of 8, 4 and 2 entries without a reset)
+   * - 14
+     - An MXFP4 job whose last panel has an odd number of groups, followed with
+       no gap by an 8-bit job with a K-major operand, overwrote skew buffer
+       nibbles that lane 31 had not yet read.
+     - high
+     - The skew buffer holds unpacked one-byte codes, and every group owns the
+       32 positions of its own output window, so any sequence of formats and
+       orientations can follow without a gap.
+     - ``mxfp4_then_int8`` (MXFP4 128 × 128 × 352, then INT8 with
+       transposed A)
