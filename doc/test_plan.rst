@@ -79,14 +79,16 @@ takes ``+MAX_CYCLES=N`` to change the watchdog.
    * - List
      - Contents
    * - ``dv/tests/cases/regress.list``
-     - INT8 jobs through the ring, AXI errors, reset under traffic, halt
-       and resume, and deep queues, the per-landing suite
+     - Jobs in every format through the ring, transposed operands, the
+       epilogue, AXI errors, reset under traffic, halt and resume, random
+       stalls and deep queues, the per-landing suite
    * - ``dv/tests/cases/long.list``
-     - Directed shapes and sequences that run for about a minute each
-   * - ``dv/tests/cases/pending.list``
-     - Tests of features that are still being built (backpressure,
-       transposed operands, floating-point formats, epilogue) and tests
-       that fail on the current design
+     - Directed shapes and sequences that run for about a minute each, run
+       with the regression
+   * - ``dv/tests/cases/known.list``
+     - Tests that fail on the current design, each listed in the README's
+       known issues. ``make test`` runs them and reports the result without
+       failing.
    * - ``dv/tests/cases/perf.list``
      - The utilization runs at M = N = 512 and K = 1,024
 
