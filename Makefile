@@ -5,9 +5,11 @@ SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= 4
 INC := -Irtl/include
+FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
+FORMAT_FILES := $(wildcard rtl/*.v dv/checkers/*.sv)
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test test-unit test-top test-perf mutants mutants-all model synth clean
+.PHONY: all lint format elab test test-unit test-top test-perf mutants mutants-all model synth clean
 
 all: lint elab test
 
@@ -17,6 +19,13 @@ lint:
 	verilator --lint-only -Wall $(INC) -f rtl/bmx_array.f -GROWS=4 -GCOLS=4 --top-module bmx_array
 	slang $(INC) -f rtl/bmx.f --top bmx_top -Wextra -Werror
 	slang $(INC) -f rtl/bmx_array.f --top bmx_array -GROWS=4 -GCOLS=4 -Wextra -Werror
+	@test -n "$(FORMAT_FILES)" || { echo "no files to check for format"; exit 1; }
+	@status=0; for file in $(FORMAT_FILES); do \
+	  verible-verilog-format $(FORMAT_FLAGS) --verify $$file || { echo "$$file: differs from verible-verilog-format"; status=1; }; \
+	done; exit $$status
+
+format:
+	verible-verilog-format $(FORMAT_FLAGS) --inplace $(FORMAT_FILES)
 
 elab:
 	mkdir -p $(BUILD)/elab

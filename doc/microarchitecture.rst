@@ -28,6 +28,12 @@ been poisoned may be withdrawn before its handshake (``rq_valid``,
 withdrawn while an error done is offered or an abort is under way. Receivers
 never rely on such an offer being held.
 
+Bit ranges in the tables below are those of the full-size design. Every
+width that crosses a unit boundary is named once in ``bmx_defs.vh`` and used
+by name on both sides of the port, for example ``BMX_BLOCK_W`` for block
+shapes, ``BMX_KP_W`` for panel depths, ``BMX_VALID_W`` for valid row, column
+and K step counts and ``BMX_BYTES_W`` for request lengths.
+
 Jobs inside the engine carry a two-bit tag. The sequencer gives each accepted
 job the next tag in turn and reuses a tag only after that job has completed or
 has been discarded, so at most four jobs are inside the engine.
@@ -89,7 +95,7 @@ Host and sequencer
      - host to seq
      - Pulse: a good completion record has its OKAY response. It opens the C
        gate of the next job and counts toward the fence.
-   * - ``abort``
+   * - ``job_abort``
      - host to seq
      - Pulse: discard every accepted job (completion record write error).
        The sequencer poisons all tags, waits for idle, flushes, and sends no

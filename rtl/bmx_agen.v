@@ -13,51 +13,51 @@ module bmx_agen (
     input  wire                       ld_valid,
     output wire                       ld_ready,
     input  wire [     `BMX_JOB_W-1:0] ld_job,
-    input  wire [                1:0] ld_kind,
+    input  wire [    `BMX_KIND_W-1:0] ld_kind,
     input  wire                       ld_half,
     input  wire [`BMX_TILE_IDX_W-1:0] ld_tm0,
     input  wire [`BMX_TILE_IDX_W-1:0] ld_tn0,
-    input  wire [                4:0] ld_bm,
-    input  wire [                4:0] ld_bn,
+    input  wire [   `BMX_BLOCK_W-1:0] ld_bm,
+    input  wire [   `BMX_BLOCK_W-1:0] ld_bn,
     input  wire [     `BMX_DIM_W-1:0] ld_k0,
-    input  wire [                8:0] ld_kv,
-    input  wire [                4:0] ld_pitch,
+    input  wire [      `BMX_KP_W-1:0] ld_kv,
+    input  wire [   `BMX_PITCH_W-1:0] ld_pitch,
     input  wire [   `BMX_BANK_AW-1:0] ld_base,
     output wire                       ld_issued,
     output wire                       ld_issued_half,
-    output wire [                1:0] ld_issued_kind,
-    output wire [               10:0] ld_issued_count,
+    output wire [    `BMX_KIND_W-1:0] ld_issued_kind,
+    output wire [   `BMX_ISSUE_W-1:0] ld_issued_count,
 
     input  wire                       st_valid,
     output wire                       st_ready,
     input  wire [     `BMX_JOB_W-1:0] st_job,
     input  wire [`BMX_TILE_IDX_W-1:0] st_tm,
     input  wire [`BMX_TILE_IDX_W-1:0] st_tn0,
-    input  wire [                4:0] st_bn,
+    input  wire [   `BMX_BLOCK_W-1:0] st_bn,
     input  wire                       st_first,
 
     output wire                        rq_valid,
     input  wire                        rq_ready,
     output wire [     `BMX_ADDR_W-1:0] rq_addr,
-    output wire [                12:0] rq_bytes,
+    output wire [    `BMX_BYTES_W-1:0] rq_bytes,
     output wire [      `BMX_JOB_W-1:0] rq_job,
     output wire [     `BMX_DEST_W-1:0] rq_dest,
     output wire [`BMX_DEST_ADDR_W-1:0] rq_dest_addr,
-    output wire [                 4:0] rq_pitch,
-    output wire [                 2:0] rq_wrap_bank,
+    output wire [    `BMX_PITCH_W-1:0] rq_pitch,
+    output wire [`BMX_HALF_BANK_W-1:0] rq_wrap_bank,
 
-    output wire                   seg_valid,
-    input  wire                   seg_ready,
-    output wire [ `BMX_JOB_W-1:0] seg_job,
-    output wire [`BMX_ADDR_W-1:0] seg_addr,
-    output wire [           12:0] seg_bytes,
-    output wire [            4:0] seg_row,
-    output wire                   seg_last,
-    output wire                   seg_vector,
+    output wire                    seg_valid,
+    input  wire                    seg_ready,
+    output wire [  `BMX_JOB_W-1:0] seg_job,
+    output wire [ `BMX_ADDR_W-1:0] seg_addr,
+    output wire [`BMX_BYTES_W-1:0] seg_bytes,
+    output wire [  `BMX_ROW_W-1:0] seg_row,
+    output wire                    seg_last,
+    output wire                    seg_vector,
 
-    input wire       cin_free_valid,
-    input wire [6:0] cin_free_words,
-    input wire       vec_idle,
+    input wire                        cin_free_valid,
+    input wire [`BMX_ROW_BEATS_W-1:0] cin_free_words,
+    input wire                        vec_idle,
 
     output wire agen_idle
 );
@@ -78,7 +78,7 @@ module bmx_agen (
   wire                        cq_valid;
   wire                        cq_ready;
   wire [     `BMX_ADDR_W-1:0] cq_addr;
-  wire [                12:0] cq_bytes;
+  wire [    `BMX_BYTES_W-1:0] cq_bytes;
   wire [      `BMX_JOB_W-1:0] cq_job;
   wire [     `BMX_DEST_W-1:0] cq_dest;
   wire [`BMX_DEST_ADDR_W-1:0] cq_dest_addr;

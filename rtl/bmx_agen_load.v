@@ -16,30 +16,30 @@ module bmx_agen_load (
     input  wire                       ld_valid,
     output wire                       ld_ready,
     input  wire [     `BMX_JOB_W-1:0] ld_job,
-    input  wire [                1:0] ld_kind,
+    input  wire [    `BMX_KIND_W-1:0] ld_kind,
     input  wire                       ld_half,
     input  wire [`BMX_TILE_IDX_W-1:0] ld_tm0,
     input  wire [`BMX_TILE_IDX_W-1:0] ld_tn0,
-    input  wire [                4:0] ld_bm,
-    input  wire [                4:0] ld_bn,
+    input  wire [   `BMX_BLOCK_W-1:0] ld_bm,
+    input  wire [   `BMX_BLOCK_W-1:0] ld_bn,
     input  wire [     `BMX_DIM_W-1:0] ld_k0,
-    input  wire [                8:0] ld_kv,
-    input  wire [                4:0] ld_pitch,
+    input  wire [      `BMX_KP_W-1:0] ld_kv,
+    input  wire [   `BMX_PITCH_W-1:0] ld_pitch,
     input  wire [   `BMX_BANK_AW-1:0] ld_base,
     output wire                       ld_issued,
     output wire                       ld_issued_half,
-    output wire [                1:0] ld_issued_kind,
-    output wire [               10:0] ld_issued_count,
+    output wire [    `BMX_KIND_W-1:0] ld_issued_kind,
+    output wire [   `BMX_ISSUE_W-1:0] ld_issued_count,
 
     output wire                        rq_valid,
     input  wire                        rq_ready,
     output wire [     `BMX_ADDR_W-1:0] rq_addr,
-    output wire [                12:0] rq_bytes,
+    output wire [    `BMX_BYTES_W-1:0] rq_bytes,
     output wire [      `BMX_JOB_W-1:0] rq_job,
     output wire [     `BMX_DEST_W-1:0] rq_dest,
     output wire [`BMX_DEST_ADDR_W-1:0] rq_dest_addr,
-    output wire [                 4:0] rq_pitch,
-    output wire [                 2:0] rq_wrap_bank,
+    output wire [    `BMX_PITCH_W-1:0] rq_pitch,
+    output wire [`BMX_HALF_BANK_W-1:0] rq_wrap_bank,
 
     output wire load_idle
 );
@@ -62,25 +62,23 @@ module bmx_agen_load (
   localparam [1:0] SLOT_SCALE_B = `BMX_LD_SCALE_B;
 
   // per-job descriptor fields
-  reg                    mx_reg      [ 0:JOBS-1];
-  reg                    trans_a_reg [ 0:JOBS-1];
-  reg                    trans_b_reg [ 0:JOBS-1];
-  reg     [   DIM_W-1:0] m_reg       [ 0:JOBS-1];
-  reg     [   DIM_W-1:0] n_reg       [ 0:JOBS-1];
-  reg     [  ADDR_W-1:0] a_base_reg  [ 0:JOBS-1];
-  reg     [  ADDR_W-1:0] b_base_reg  [ 0:JOBS-1];
-  reg     [  ADDR_W-1:0] sa_base_reg [ 0:JOBS-1];
-  reg     [  ADDR_W-1:0] sb_base_reg [ 0:JOBS-1];
-  reg     [STRIDE_W-1:0] a_stride_reg[ 0:JOBS-1];
-  reg     [STRIDE_W-1:0] b_stride_reg[ 0:JOBS-1];
+  reg                mx_reg      [ 0:JOBS-1];
+  reg                trans_a_reg [ 0:JOBS-1];
+  reg                trans_b_reg [ 0:JOBS-1];
+  reg [   DIM_W-1:0] m_reg       [ 0:JOBS-1];
+  reg [   DIM_W-1:0] n_reg       [ 0:JOBS-1];
+  reg [  ADDR_W-1:0] a_base_reg  [ 0:JOBS-1];
+  reg [  ADDR_W-1:0] b_base_reg  [ 0:JOBS-1];
+  reg [  ADDR_W-1:0] sa_base_reg [ 0:JOBS-1];
+  reg [  ADDR_W-1:0] sb_base_reg [ 0:JOBS-1];
+  reg [STRIDE_W-1:0] a_stride_reg[ 0:JOBS-1];
+  reg [STRIDE_W-1:0] b_stride_reg[ 0:JOBS-1];
 
   // row pointers per job and slot (A, B, A scales, B scales)
-  reg     [   DIM_W-1:0] cur_idx_reg [0:SLOTS-1];
-  reg     [  ADDR_W-1:0] cur_ptr_reg [0:SLOTS-1];
-  reg     [   DIM_W-1:0] end_idx_reg [0:SLOTS-1];
-  reg     [  ADDR_W-1:0] end_ptr_reg [0:SLOTS-1];
-
-  integer                i;
+  reg [   DIM_W-1:0] cur_idx_reg [0:SLOTS-1];
+  reg [  ADDR_W-1:0] cur_ptr_reg [0:SLOTS-1];
+  reg [   DIM_W-1:0] end_idx_reg [0:SLOTS-1];
+  reg [  ADDR_W-1:0] end_ptr_reg [0:SLOTS-1];
 
   always @(posedge clk) begin
     if (ctx_valid) begin
@@ -458,7 +456,8 @@ module bmx_agen_load (
   end
 
   // pointer bookkeeping
-  always @(posedge clk) begin
+  always @(posedge clk) begin : cur_idx_update
+    integer i;
     if (ctx_valid) begin
       for (i = 0; i < 4; i = i + 1) begin
         cur_idx_reg[{ctx_job, i[1:0]}] <= {DIM_W{1'b0}};

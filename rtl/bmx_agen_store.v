@@ -18,29 +18,29 @@ module bmx_agen_store (
     input  wire [     `BMX_JOB_W-1:0] st_job,
     input  wire [`BMX_TILE_IDX_W-1:0] st_tm,
     input  wire [`BMX_TILE_IDX_W-1:0] st_tn0,
-    input  wire [                4:0] st_bn,
+    input  wire [   `BMX_BLOCK_W-1:0] st_bn,
     input  wire                       st_first,
 
     output wire                        cq_valid,
     input  wire                        cq_ready,
     output wire [     `BMX_ADDR_W-1:0] cq_addr,
-    output wire [                12:0] cq_bytes,
+    output wire [    `BMX_BYTES_W-1:0] cq_bytes,
     output wire [      `BMX_JOB_W-1:0] cq_job,
     output wire [     `BMX_DEST_W-1:0] cq_dest,
     output wire [`BMX_DEST_ADDR_W-1:0] cq_dest_addr,
 
-    input wire       cin_free_valid,
-    input wire [6:0] cin_free_words,
-    input wire       vec_idle,
+    input wire                        cin_free_valid,
+    input wire [`BMX_ROW_BEATS_W-1:0] cin_free_words,
+    input wire                        vec_idle,
 
-    output wire                   seg_valid,
-    input  wire                   seg_ready,
-    output wire [ `BMX_JOB_W-1:0] seg_job,
-    output wire [`BMX_ADDR_W-1:0] seg_addr,
-    output wire [           12:0] seg_bytes,
-    output wire [            4:0] seg_row,
-    output wire                   seg_last,
-    output wire                   seg_vector,
+    output wire                    seg_valid,
+    input  wire                    seg_ready,
+    output wire [  `BMX_JOB_W-1:0] seg_job,
+    output wire [ `BMX_ADDR_W-1:0] seg_addr,
+    output wire [`BMX_BYTES_W-1:0] seg_bytes,
+    output wire [  `BMX_ROW_W-1:0] seg_row,
+    output wire                    seg_last,
+    output wire                    seg_vector,
 
     output wire store_idle
 );
@@ -398,9 +398,8 @@ module bmx_agen_store (
     end
   end
 
-  integer j;
-
-  always @(posedge clk) begin
+  always @(posedge clk) begin : returned_update
+    integer j;
     if (!rst_n || flush) begin
       for (j = 0; j < JOBS; j = j + 1) begin
         returned_reg[j] <= 1'b0;

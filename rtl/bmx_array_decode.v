@@ -1,12 +1,14 @@
+`include "bmx_defs.vh"
+
 module bmx_array_decode (
-    input  wire [7:0] code,
-    input  wire [1:0] fmt,
-    output reg        sign,
-    output wire [6:0] magnitude,
-    output wire [2:0] scale,
-    output wire       is_nan,
-    output wire       is_inf,
-    output wire       is_zero
+    input  wire [     `BMX_CODE_W-1:0] code,
+    input  wire [  `BMX_GRP_FMT_W-1:0] fmt,
+    output reg                         sign,
+    output wire [      `BMX_MAG_W-1:0] magnitude,
+    output wire [`BMX_MAG_SHIFT_W-1:0] scale,
+    output wire                        is_nan,
+    output wire                        is_inf,
+    output wire                        is_zero
 );
 
   localparam [1:0] FMT_E4M3 = 2'd1;

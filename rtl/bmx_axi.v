@@ -5,56 +5,56 @@ module bmx_axi (
     input wire rst_n,
 
     // memory port
-    output wire [  `BMX_ID_W-1:0] m_axi_arid,
-    output wire [`BMX_ADDR_W-1:0] m_axi_araddr,
-    output wire [ `BMX_LEN_W-1:0] m_axi_arlen,
-    output wire [            2:0] m_axi_arsize,
-    output wire [            1:0] m_axi_arburst,
-    output wire [            3:0] m_axi_arcache,
-    output wire [            2:0] m_axi_arprot,
-    output wire                   m_axi_arvalid,
-    input  wire                   m_axi_arready,
-    input  wire [  `BMX_ID_W-1:0] m_axi_rid,
-    input  wire [`BMX_DATA_W-1:0] m_axi_rdata,
-    input  wire [            1:0] m_axi_rresp,
-    input  wire                   m_axi_rlast,
-    input  wire                   m_axi_rvalid,
-    output wire                   m_axi_rready,
-    output wire [  `BMX_ID_W-1:0] m_axi_awid,
-    output wire [`BMX_ADDR_W-1:0] m_axi_awaddr,
-    output wire [ `BMX_LEN_W-1:0] m_axi_awlen,
-    output wire [            2:0] m_axi_awsize,
-    output wire [            1:0] m_axi_awburst,
-    output wire [            3:0] m_axi_awcache,
-    output wire [            2:0] m_axi_awprot,
-    output wire                   m_axi_awvalid,
-    input  wire                   m_axi_awready,
-    output wire [`BMX_DATA_W-1:0] m_axi_wdata,
-    output wire [`BMX_STRB_W-1:0] m_axi_wstrb,
-    output wire                   m_axi_wlast,
-    output wire                   m_axi_wvalid,
-    input  wire                   m_axi_wready,
+    output wire [       `BMX_ID_W-1:0] m_axi_arid,
+    output wire [     `BMX_ADDR_W-1:0] m_axi_araddr,
+    output wire [      `BMX_LEN_W-1:0] m_axi_arlen,
+    output wire [ `BMX_AXI_SIZE_W-1:0] m_axi_arsize,
+    output wire [`BMX_AXI_BURST_W-1:0] m_axi_arburst,
+    output wire [`BMX_AXI_CACHE_W-1:0] m_axi_arcache,
+    output wire [ `BMX_AXI_PROT_W-1:0] m_axi_arprot,
+    output wire                        m_axi_arvalid,
+    input  wire                        m_axi_arready,
+    input  wire [       `BMX_ID_W-1:0] m_axi_rid,
+    input  wire [     `BMX_DATA_W-1:0] m_axi_rdata,
+    input  wire [     `BMX_RESP_W-1:0] m_axi_rresp,
+    input  wire                        m_axi_rlast,
+    input  wire                        m_axi_rvalid,
+    output wire                        m_axi_rready,
+    output wire [       `BMX_ID_W-1:0] m_axi_awid,
+    output wire [     `BMX_ADDR_W-1:0] m_axi_awaddr,
+    output wire [      `BMX_LEN_W-1:0] m_axi_awlen,
+    output wire [ `BMX_AXI_SIZE_W-1:0] m_axi_awsize,
+    output wire [`BMX_AXI_BURST_W-1:0] m_axi_awburst,
+    output wire [`BMX_AXI_CACHE_W-1:0] m_axi_awcache,
+    output wire [ `BMX_AXI_PROT_W-1:0] m_axi_awprot,
+    output wire                        m_axi_awvalid,
+    input  wire                        m_axi_awready,
+    output wire [     `BMX_DATA_W-1:0] m_axi_wdata,
+    output wire [     `BMX_STRB_W-1:0] m_axi_wstrb,
+    output wire                        m_axi_wlast,
+    output wire                        m_axi_wvalid,
+    input  wire                        m_axi_wready,
     /* verilator lint_off UNUSEDSIGNAL */  // every write uses id 0
-    input  wire [  `BMX_ID_W-1:0] m_axi_bid,
+    input  wire [       `BMX_ID_W-1:0] m_axi_bid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [            1:0] m_axi_bresp,
-    input  wire                   m_axi_bvalid,
-    output wire                   m_axi_bready,
+    input  wire [     `BMX_RESP_W-1:0] m_axi_bresp,
+    input  wire                        m_axi_bvalid,
+    output wire                        m_axi_bready,
 
     // read requests
     input  wire                        rq_valid,
     output wire                        rq_ready,
     input  wire [     `BMX_ADDR_W-1:0] rq_addr,
-    input  wire [                12:0] rq_bytes,
+    input  wire [    `BMX_BYTES_W-1:0] rq_bytes,
     input  wire [      `BMX_JOB_W-1:0] rq_job,
     input  wire [     `BMX_DEST_W-1:0] rq_dest,
     input  wire [`BMX_DEST_ADDR_W-1:0] rq_dest_addr,
-    input  wire [                 4:0] rq_pitch,
-    input  wire [                 2:0] rq_wrap_bank,
+    input  wire [    `BMX_PITCH_W-1:0] rq_pitch,
+    input  wire [`BMX_HALF_BANK_W-1:0] rq_wrap_bank,
     input  wire                        dq_valid,
     output wire                        dq_ready,
     input  wire [     `BMX_ADDR_W-1:0] dq_addr,
-    input  wire [                12:0] dq_bytes,
+    input  wire [    `BMX_BYTES_W-1:0] dq_bytes,
     input  wire [`BMX_DEST_ADDR_W-1:0] dq_dest_addr,
 
     // read data
@@ -67,29 +67,29 @@ module bmx_axi (
     output wire [     `BMX_DEST_W-1:0] rdone_dest,
     output wire [`BMX_DEST_ADDR_W-1:0] rdone_addr,
     output wire [      `BMX_JOB_W-1:0] rdone_job,
-    output wire [                 1:0] rdone_resp,
+    output wire [     `BMX_RESP_W-1:0] rdone_resp,
 
     // writes
-    input  wire                   wq_valid,
-    output wire                   wq_ready,
-    input  wire [`BMX_ADDR_W-1:0] wq_addr,
-    input  wire [            3:0] wq_len,
-    input  wire [ `BMX_JOB_W-1:0] wq_job,
-    input  wire                   wd_valid,
-    output wire                   wd_ready,
-    input  wire [`BMX_DATA_W-1:0] wd_data,
-    input  wire [`BMX_STRB_W-1:0] wd_strb,
-    input  wire                   wd_last,
-    output wire [  `BMX_JOBS-1:0] wr_pending,
-    output wire                   wdone_valid,
-    output wire [ `BMX_JOB_W-1:0] wdone_job,
-    output wire [            1:0] wdone_resp,
-    input  wire                   rec_valid,
-    output wire                   rec_ready,
-    input  wire [`BMX_ADDR_W-1:0] rec_addr,
-    input  wire [`BMX_DATA_W-1:0] rec_data,
-    output wire                   rec_done_valid,
-    output wire [            1:0] rec_done_resp,
+    input  wire                        wq_valid,
+    output wire                        wq_ready,
+    input  wire [     `BMX_ADDR_W-1:0] wq_addr,
+    input  wire [`BMX_BURST_LEN_W-1:0] wq_len,
+    input  wire [      `BMX_JOB_W-1:0] wq_job,
+    input  wire                        wd_valid,
+    output wire                        wd_ready,
+    input  wire [     `BMX_DATA_W-1:0] wd_data,
+    input  wire [     `BMX_STRB_W-1:0] wd_strb,
+    input  wire                        wd_last,
+    output wire [       `BMX_JOBS-1:0] wr_pending,
+    output wire                        wdone_valid,
+    output wire [      `BMX_JOB_W-1:0] wdone_job,
+    output wire [     `BMX_RESP_W-1:0] wdone_resp,
+    input  wire                        rec_valid,
+    output wire                        rec_ready,
+    input  wire [     `BMX_ADDR_W-1:0] rec_addr,
+    input  wire [     `BMX_DATA_W-1:0] rec_data,
+    output wire                        rec_done_valid,
+    output wire [     `BMX_RESP_W-1:0] rec_done_resp,
 
     input  wire [`BMX_JOBS-1:0] poison,
     output wire                 axi_idle
@@ -97,24 +97,24 @@ module bmx_axi (
 
   localparam IDS = `BMX_RD_IDS;
 
-  wire                        ctx_push;
-  wire [       `BMX_ID_W-1:0] ctx_id;
-  wire [                 4:0] ctx_offset;
-  wire [                 7:0] ctx_beats;
-  wire                        ctx_tail;
-  wire [      `BMX_JOB_W-1:0] ctx_job;
-  wire [     `BMX_DEST_W-1:0] ctx_dest;
-  wire [`BMX_DEST_ADDR_W-1:0] ctx_dest_addr;
-  wire [                 4:0] ctx_pitch;
-  wire [                 2:0] ctx_wrap_bank;
-  wire [             IDS-1:0] trunc;
-  wire [           IDS*8-1:0] trunc_beats;
-  wire [             IDS-1:0] trunc_busy;
-  wire                        burst_done;
-  wire [       `BMX_ID_W-1:0] burst_done_id;
-  wire                        issue_idle;
-  wire                        data_idle;
-  wire                        write_idle;
+  wire                          ctx_push;
+  wire [         `BMX_ID_W-1:0] ctx_id;
+  wire [`BMX_BEAT_OFFSET_W-1:0] ctx_offset;
+  wire [  `BMX_REQ_BEATS_W-1:0] ctx_beats;
+  wire                          ctx_tail;
+  wire [        `BMX_JOB_W-1:0] ctx_job;
+  wire [       `BMX_DEST_W-1:0] ctx_dest;
+  wire [  `BMX_DEST_ADDR_W-1:0] ctx_dest_addr;
+  wire [      `BMX_PITCH_W-1:0] ctx_pitch;
+  wire [  `BMX_HALF_BANK_W-1:0] ctx_wrap_bank;
+  wire [               IDS-1:0] trunc;
+  wire [             IDS*8-1:0] trunc_beats;
+  wire [               IDS-1:0] trunc_busy;
+  wire                          burst_done;
+  wire [         `BMX_ID_W-1:0] burst_done_id;
+  wire                          issue_idle;
+  wire                          data_idle;
+  wire                          write_idle;
 
   bmx_axi_rd_issue u_rd_issue (
       .clk          (clk),

@@ -7,22 +7,22 @@ module bmx_axi_rd_data (
     // read data channel
     input  wire [  `BMX_ID_W-1:0] m_axi_rid,
     input  wire [`BMX_DATA_W-1:0] m_axi_rdata,
-    input  wire [            1:0] m_axi_rresp,
+    input  wire [`BMX_RESP_W-1:0] m_axi_rresp,
     input  wire                   m_axi_rlast,
     input  wire                   m_axi_rvalid,
     output wire                   m_axi_rready,
 
     // request contexts from the issue side
-    input wire                        ctx_push,
-    input wire [       `BMX_ID_W-1:0] ctx_id,
-    input wire [                 4:0] ctx_offset,
-    input wire [                 7:0] ctx_beats,
-    input wire                        ctx_tail,
-    input wire [      `BMX_JOB_W-1:0] ctx_job,
-    input wire [     `BMX_DEST_W-1:0] ctx_dest,
-    input wire [`BMX_DEST_ADDR_W-1:0] ctx_dest_addr,
-    input wire [                 4:0] ctx_pitch,
-    input wire [                 2:0] ctx_wrap_bank,
+    input wire                          ctx_push,
+    input wire [         `BMX_ID_W-1:0] ctx_id,
+    input wire [`BMX_BEAT_OFFSET_W-1:0] ctx_offset,
+    input wire [  `BMX_REQ_BEATS_W-1:0] ctx_beats,
+    input wire                          ctx_tail,
+    input wire [        `BMX_JOB_W-1:0] ctx_job,
+    input wire [       `BMX_DEST_W-1:0] ctx_dest,
+    input wire [  `BMX_DEST_ADDR_W-1:0] ctx_dest_addr,
+    input wire [      `BMX_PITCH_W-1:0] ctx_pitch,
+    input wire [  `BMX_HALF_BANK_W-1:0] ctx_wrap_bank,
 
     input  wire [  `BMX_RD_IDS-1:0] trunc,
     input  wire [`BMX_RD_IDS*8-1:0] trunc_beats,
@@ -43,7 +43,7 @@ module bmx_axi_rd_data (
     output wire [     `BMX_DEST_W-1:0] rdone_dest,
     output wire [`BMX_DEST_ADDR_W-1:0] rdone_addr,
     output wire [      `BMX_JOB_W-1:0] rdone_job,
-    output wire [                 1:0] rdone_resp,
+    output wire [     `BMX_RESP_W-1:0] rdone_resp,
 
     output wire data_idle
 );
@@ -73,7 +73,7 @@ module bmx_axi_rd_data (
   localparam C_W = C_OFFSET + OFFSET_W;
 
   function is_error;
-    input [1:0] resp;
+    input [`BMX_RESP_W-1:0] resp;
     begin
       is_error = (resp == `BMX_RESP_SLVERR) || (resp == `BMX_RESP_DECERR);
     end
@@ -281,8 +281,8 @@ module bmx_axi_rd_data (
       reg [BEATS_W-1:0] rx_beat_next;
       reg [CURSOR_W-1:0] cursor_reg;
       reg [CURSOR_W-1:0] cursor_next;
-      reg [1:0] resp_reg;
-      reg [1:0] resp_next;
+      reg [`BMX_RESP_W-1:0] resp_reg;
+      reg [`BMX_RESP_W-1:0] resp_next;
       reg [DATA_W-1:0] carry_reg;
       reg trunc_reg;
       reg trunc_next;
@@ -387,13 +387,13 @@ module bmx_axi_rd_data (
   reg [DEST_W-1:0] rdone_dest_reg;
   reg [DEST_ADDR_W-1:0] rdone_addr_reg;
   reg [JOB_W-1:0] rdone_job_reg;
-  reg [1:0] rdone_resp_reg;
+  reg [`BMX_RESP_W-1:0] rdone_resp_reg;
 
   wire [2*DATA_W-1:0] shift_pair = {s2_high_reg, s2_low_reg};
   reg [DATA_W-1:0] shifted;
-  integer byte_index;
 
-  always @(*) begin
+  always @(*) begin : shifted_logic
+    integer byte_index;
     for (byte_index = 0; byte_index < DATA_W / 8; byte_index = byte_index + 1) begin
       shifted[byte_index*8+:8] = shift_pair[(byte_index+{27'd0, s2_shift_reg})*8+:8];
     end

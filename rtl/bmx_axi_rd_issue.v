@@ -8,18 +8,18 @@ module bmx_axi_rd_issue (
     input  wire                        rq_valid,
     output wire                        rq_ready,
     input  wire [     `BMX_ADDR_W-1:0] rq_addr,
-    input  wire [                12:0] rq_bytes,
+    input  wire [    `BMX_BYTES_W-1:0] rq_bytes,
     input  wire [      `BMX_JOB_W-1:0] rq_job,
     input  wire [     `BMX_DEST_W-1:0] rq_dest,
     input  wire [`BMX_DEST_ADDR_W-1:0] rq_dest_addr,
-    input  wire [                 4:0] rq_pitch,
-    input  wire [                 2:0] rq_wrap_bank,
+    input  wire [    `BMX_PITCH_W-1:0] rq_pitch,
+    input  wire [`BMX_HALF_BANK_W-1:0] rq_wrap_bank,
 
     // requests from the host
     input  wire                        dq_valid,
     output wire                        dq_ready,
     input  wire [     `BMX_ADDR_W-1:0] dq_addr,
-    input  wire [                12:0] dq_bytes,
+    input  wire [    `BMX_BYTES_W-1:0] dq_bytes,
     input  wire [`BMX_DEST_ADDR_W-1:0] dq_dest_addr,
 
     input wire [`BMX_JOBS-1:0] poison,
@@ -32,16 +32,16 @@ module bmx_axi_rd_issue (
     input  wire                   m_axi_arready,
 
     // request contexts to the data side
-    output wire                        ctx_push,
-    output wire [       `BMX_ID_W-1:0] ctx_id,
-    output wire [                 4:0] ctx_offset,
-    output wire [                 7:0] ctx_beats,
-    output wire                        ctx_tail,
-    output wire [      `BMX_JOB_W-1:0] ctx_job,
-    output wire [     `BMX_DEST_W-1:0] ctx_dest,
-    output wire [`BMX_DEST_ADDR_W-1:0] ctx_dest_addr,
-    output wire [                 4:0] ctx_pitch,
-    output wire [                 2:0] ctx_wrap_bank,
+    output wire                          ctx_push,
+    output wire [         `BMX_ID_W-1:0] ctx_id,
+    output wire [`BMX_BEAT_OFFSET_W-1:0] ctx_offset,
+    output wire [  `BMX_REQ_BEATS_W-1:0] ctx_beats,
+    output wire                          ctx_tail,
+    output wire [        `BMX_JOB_W-1:0] ctx_job,
+    output wire [       `BMX_DEST_W-1:0] ctx_dest,
+    output wire [  `BMX_DEST_ADDR_W-1:0] ctx_dest_addr,
+    output wire [      `BMX_PITCH_W-1:0] ctx_pitch,
+    output wire [  `BMX_HALF_BANK_W-1:0] ctx_wrap_bank,
 
     // truncation of poisoned requests, one flag and beat count per id
     output wire [  `BMX_RD_IDS-1:0] trunc,
@@ -224,9 +224,9 @@ module bmx_axi_rd_issue (
   reg [IDS-1:0] pin_level1;
   reg [IDS-1:0] pin_level2;
   reg [IDS-1:0] pin_candidates;
-  integer id;
 
-  always @(*) begin
+  always @(*) begin : pin_free_logic
+    integer id;
     for (id = 0; id < IDS; id = id + 1) begin
       pin_free[id]   = !slot_valid[id] && !trunc_busy[id] && !count_full[id];
       pin_level0[id] = pin_free[id] && (count_flat[id*COUNT_W+:COUNT_W] == 3'd0);

@@ -14,27 +14,27 @@ module bmx_axi_wr (
     output wire                   m_axi_wlast,
     output wire                   m_axi_wvalid,
     input  wire                   m_axi_wready,
-    input  wire [            1:0] m_axi_bresp,
+    input  wire [`BMX_RESP_W-1:0] m_axi_bresp,
     input  wire                   m_axi_bvalid,
     output wire                   m_axi_bready,
 
     // data bursts from the epilogue
-    input  wire                   wq_valid,
-    output wire                   wq_ready,
+    input  wire                        wq_valid,
+    output wire                        wq_ready,
     /* verilator lint_off UNUSEDSIGNAL */  // bits 4:0 are zero, bursts are beat aligned
-    input  wire [`BMX_ADDR_W-1:0] wq_addr,
+    input  wire [     `BMX_ADDR_W-1:0] wq_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [            3:0] wq_len,
-    input  wire [ `BMX_JOB_W-1:0] wq_job,
-    input  wire                   wd_valid,
-    output wire                   wd_ready,
-    input  wire [`BMX_DATA_W-1:0] wd_data,
-    input  wire [`BMX_STRB_W-1:0] wd_strb,
-    input  wire                   wd_last,
-    output wire [  `BMX_JOBS-1:0] wr_pending,
-    output wire                   wdone_valid,
-    output wire [ `BMX_JOB_W-1:0] wdone_job,
-    output wire [            1:0] wdone_resp,
+    input  wire [`BMX_BURST_LEN_W-1:0] wq_len,
+    input  wire [      `BMX_JOB_W-1:0] wq_job,
+    input  wire                        wd_valid,
+    output wire                        wd_ready,
+    input  wire [     `BMX_DATA_W-1:0] wd_data,
+    input  wire [     `BMX_STRB_W-1:0] wd_strb,
+    input  wire                        wd_last,
+    output wire [       `BMX_JOBS-1:0] wr_pending,
+    output wire                        wdone_valid,
+    output wire [      `BMX_JOB_W-1:0] wdone_job,
+    output wire [     `BMX_RESP_W-1:0] wdone_resp,
 
     // completion records from the host
     input  wire                   rec_valid,
@@ -44,7 +44,7 @@ module bmx_axi_wr (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`BMX_DATA_W-1:0] rec_data,
     output wire                   rec_done_valid,
-    output wire [            1:0] rec_done_resp,
+    output wire [`BMX_RESP_W-1:0] rec_done_resp,
 
     output wire write_idle
 );
@@ -354,7 +354,7 @@ module bmx_axi_wr (
   // responses, in issue order
   reg wdone_valid_reg;
   reg [JOB_W-1:0] wdone_job_reg;
-  reg [1:0] wdone_resp_reg;
+  reg [`BMX_RESP_W-1:0] wdone_resp_reg;
 
   wire b_rec = border_data[JOB_W];
   wire [JOB_W-1:0] b_job = border_data[JOB_W-1:0];

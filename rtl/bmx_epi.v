@@ -18,9 +18,9 @@ module bmx_epi (
     input  wire [ `BMX_JOB_W-1:0] ep_job,
     /* verilator lint_off UNUSEDSIGNAL */
     // contexts are chosen by row parity
-    input  wire [            4:0] ep_row,
+    input  wire [ `BMX_ROW_W-1:0] ep_row,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [            5:0] ep_word,
+    input  wire [`BMX_ACC_AW-1:0] ep_word,
     input  wire                   ep_fp,
     input  wire [`BMX_DATA_W-1:0] ep_data,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -28,21 +28,21 @@ module bmx_epi (
     input  wire                   ep_last,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input  wire                   seg_valid,
-    output wire                   seg_ready,
-    input  wire [ `BMX_JOB_W-1:0] seg_job,
-    input  wire [`BMX_ADDR_W-1:0] seg_addr,
-    input  wire [           12:0] seg_bytes,
+    input  wire                    seg_valid,
+    output wire                    seg_ready,
+    input  wire [  `BMX_JOB_W-1:0] seg_job,
+    input  wire [ `BMX_ADDR_W-1:0] seg_addr,
+    input  wire [`BMX_BYTES_W-1:0] seg_bytes,
     /* verilator lint_off UNUSEDSIGNAL */
     // contexts are chosen by row parity
-    input  wire [            4:0] seg_row,
+    input  wire [  `BMX_ROW_W-1:0] seg_row,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                   seg_last,
-    input  wire                   seg_vector,
+    input  wire                    seg_last,
+    input  wire                    seg_vector,
 
-    output wire       cin_free_valid,
-    output wire [6:0] cin_free_words,
-    output wire       vec_idle,
+    output wire                        cin_free_valid,
+    output wire [`BMX_ROW_BEATS_W-1:0] cin_free_words,
+    output wire                        vec_idle,
 
     input wire                        rw_valid,
     input wire [     `BMX_DEST_W-1:0] rw_dest,
@@ -52,16 +52,16 @@ module bmx_epi (
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [     `BMX_DATA_W-1:0] rw_data,
 
-    output wire                   wq_valid,
-    input  wire                   wq_ready,
-    output wire [`BMX_ADDR_W-1:0] wq_addr,
-    output wire [            3:0] wq_len,
-    output wire [ `BMX_JOB_W-1:0] wq_job,
-    output wire                   wd_valid,
-    input  wire                   wd_ready,
-    output wire [`BMX_DATA_W-1:0] wd_data,
-    output wire [`BMX_STRB_W-1:0] wd_strb,
-    output wire                   wd_last,
+    output wire                        wq_valid,
+    input  wire                        wq_ready,
+    output wire [     `BMX_ADDR_W-1:0] wq_addr,
+    output wire [`BMX_BURST_LEN_W-1:0] wq_len,
+    output wire [      `BMX_JOB_W-1:0] wq_job,
+    output wire                        wd_valid,
+    input  wire                        wd_ready,
+    output wire [     `BMX_DATA_W-1:0] wd_data,
+    output wire [     `BMX_STRB_W-1:0] wd_strb,
+    output wire                        wd_last,
 
     output wire                  st_done,
     output wire [`BMX_JOB_W-1:0] st_done_job,
@@ -198,7 +198,7 @@ module bmx_epi (
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire row_room;
-  wire [7:0] row_start;
+  wire [`BMX_STAGE_AW-1:0] row_start;
   wire pre_poisoned = poison[pre_job_reg];
   reg ctx_active_reg[0:1];
   reg [ROW_WORDS_W:0] vector_count_reg;
@@ -287,21 +287,21 @@ module bmx_epi (
   end
 
   // row contexts, one per row parity
-  reg  [      JOB_W-1:0] ctx_job_reg       [0:1];
-  reg  [            4:0] ctx_offset_reg    [0:1];
-  reg  [            1:0] ctx_size_reg      [0:1];
-  reg  [            5:0] ctx_need_reg      [0:1];
-  reg  [            5:0] ctx_drain_reg     [0:1];
-  reg  [            2:0] ctx_lanes_reg     [0:1];
-  reg  [            7:0] ctx_start_reg     [0:1];
-  reg                    ctx_c_in_reg      [0:1];
-  reg  [    RING_AW-1:0] ctx_ring_reg      [0:1];
-  reg  [ROW_WORDS_W-1:0] ctx_ring_words_reg[0:1];
+  reg  [             JOB_W-1:0] ctx_job_reg       [0:1];
+  reg  [`BMX_BEAT_OFFSET_W-1:0] ctx_offset_reg    [0:1];
+  reg  [                   1:0] ctx_size_reg      [0:1];
+  reg  [                   5:0] ctx_need_reg      [0:1];
+  reg  [                   5:0] ctx_drain_reg     [0:1];
+  reg  [                   2:0] ctx_lanes_reg     [0:1];
+  reg  [                   7:0] ctx_start_reg     [0:1];
+  reg                           ctx_c_in_reg      [0:1];
+  reg  [           RING_AW-1:0] ctx_ring_reg      [0:1];
+  reg  [       ROW_WORDS_W-1:0] ctx_ring_words_reg[0:1];
 
   // accumulator words
-  wire                   word_valid;
-  wire                   word_pop;
-  wire [  WORD_IN_W-1:0] word_head;
+  wire                          word_valid;
+  wire                          word_pop;
+  wire [         WORD_IN_W-1:0] word_head;
 
   bmx_fifo #(
       .WIDTH(WORD_IN_W),
@@ -399,9 +399,8 @@ module bmx_epi (
   wire [4:0] wh_offset = ctx_offset_reg[wh_ctx] + wh_word_offset;
   wire [LANES-1:0] wh_lanes = wh_final ? ((8'd2 << ctx_lanes_reg[wh_ctx]) - 8'd1) : {LANES{1'b1}};
 
-  integer c;
-
-  always @(posedge clk) begin
+  always @(posedge clk) begin : ctx_active_update
+    integer c;
     if (!rst_n || flush) begin
       for (c = 0; c < 2; c = c + 1) begin
         ctx_active_reg[c] <= 1'b0;
@@ -448,9 +447,8 @@ module bmx_epi (
     wh_word
   };
 
-  integer t;
-
-  always @(posedge clk) begin
+  always @(posedge clk) begin : step_update
+    integer t;
     if (!rst_n || flush) begin
       for (t = 0; t < RING_READ + 2; t = t + 1) begin
         step_reg[t] <= {STEP_W{1'b0}};
@@ -597,9 +595,9 @@ module bmx_epi (
     wh_job,
     ctx_start_reg[wh_ctx]
   };
-  integer k;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : meta_update
+    integer k;
     if (!rst_n || flush) begin
       for (k = 0; k < CONVERT_LAT; k = k + 1) begin
         meta_reg[k] <= {META_W{1'b0}};
@@ -628,9 +626,9 @@ module bmx_epi (
   // byte packing and alignment to the beat grid
   reg [DATA_W-1:0] cv_bytes;
   reg [STRB_W-1:0] cv_mask;
-  integer e;
 
-  always @(*) begin
+  always @(*) begin : cv_bytes_logic
+    integer e;
     cv_bytes = {DATA_W{1'b0}};
     cv_mask  = {STRB_W{1'b0}};
     for (e = 0; e < LANES; e = e + 1) begin
@@ -695,9 +693,9 @@ module bmx_epi (
   wire [STRB_W-1:0] pk_low_mask = pk_mask_reg[STRB_W-1:0];
   wire [STRB_W-1:0] pk_high_mask = pk_mask_reg[2*STRB_W-1:STRB_W];
   reg [DATA_W-1:0] pk_merged;
-  integer n;
 
-  always @(*) begin
+  always @(*) begin : pk_merged_logic
+    integer n;
     for (n = 0; n < STRB_W; n = n + 1) begin
       pk_merged[8*n+:8] = pk_low_mask[n] ? pk_window_reg[8*n+:8] : pk_base_data[8*n+:8];
     end
@@ -725,7 +723,7 @@ module bmx_epi (
   wire burst_idle;
   /* verilator lint_off UNUSEDSIGNAL */
   // free space is observed by the bound checker
-  wire [8:0] free_beats;
+  wire [`BMX_STAGE_AW:0] free_beats;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bmx_epi_burst u_burst (
@@ -766,7 +764,8 @@ module bmx_epi (
 
   reg pipe_busy;
 
-  always @(*) begin
+  always @(*) begin : pipe_busy_logic
+    integer k;
     pipe_busy = pk_valid_reg;
     for (k = 0; k < CONVERT_LAT; k = k + 1) begin
       pipe_busy = pipe_busy || meta_reg[k][META_W-1];

@@ -8,35 +8,35 @@ module bmx_epi_burst (
     input wire                 flush,
 
     // rows in segment order, each with its staging space reserved
-    input  wire                   row_push,
-    input  wire [ `BMX_JOB_W-1:0] row_job,
-    input  wire [`BMX_ADDR_W-6:0] row_beat,
-    input  wire [            6:0] row_beats,
-    input  wire                   row_last,
-    input  wire                   row_merge,
-    output wire                   row_room,
-    output wire [            7:0] row_start,
-    output wire [            8:0] free_beats,
+    input  wire                        row_push,
+    input  wire [      `BMX_JOB_W-1:0] row_job,
+    input  wire [     `BMX_ADDR_W-6:0] row_beat,
+    input  wire [`BMX_ROW_BEATS_W-1:0] row_beats,
+    input  wire                        row_last,
+    input  wire                        row_merge,
+    output wire                        row_room,
+    output wire [   `BMX_STAGE_AW-1:0] row_start,
+    output wire [     `BMX_STAGE_AW:0] free_beats,
 
     // completed beats, two per cycle at most, on consecutive slots
-    input wire                   first_en,
-    input wire [            7:0] first_slot,
-    input wire [`BMX_DATA_W-1:0] first_data,
-    input wire [`BMX_STRB_W-1:0] first_strb,
-    input wire                   second_en,
-    input wire [`BMX_DATA_W-1:0] second_data,
-    input wire [`BMX_STRB_W-1:0] second_strb,
+    input wire                     first_en,
+    input wire [`BMX_STAGE_AW-1:0] first_slot,
+    input wire [  `BMX_DATA_W-1:0] first_data,
+    input wire [  `BMX_STRB_W-1:0] first_strb,
+    input wire                     second_en,
+    input wire [  `BMX_DATA_W-1:0] second_data,
+    input wire [  `BMX_STRB_W-1:0] second_strb,
 
-    output wire                   wq_valid,
-    input  wire                   wq_ready,
-    output wire [`BMX_ADDR_W-1:0] wq_addr,
-    output wire [            3:0] wq_len,
-    output wire [ `BMX_JOB_W-1:0] wq_job,
-    output wire                   wd_valid,
-    input  wire                   wd_ready,
-    output wire [`BMX_DATA_W-1:0] wd_data,
-    output wire [`BMX_STRB_W-1:0] wd_strb,
-    output wire                   wd_last,
+    output wire                        wq_valid,
+    input  wire                        wq_ready,
+    output wire [     `BMX_ADDR_W-1:0] wq_addr,
+    output wire [`BMX_BURST_LEN_W-1:0] wq_len,
+    output wire [      `BMX_JOB_W-1:0] wq_job,
+    output wire                        wd_valid,
+    input  wire                        wd_ready,
+    output wire [     `BMX_DATA_W-1:0] wd_data,
+    output wire [     `BMX_STRB_W-1:0] wd_strb,
+    output wire                        wd_last,
 
     output wire                  st_done,
     output wire [`BMX_JOB_W-1:0] st_done_job,
@@ -314,9 +314,9 @@ module bmx_epi_burst (
   // presence of each staged beat
   wire [SLOT_W-1:0] second_slot = first_slot + 1'b1;
   wire [SLOT_W-1:0] read_slot = read_ptr_reg[SLOT_W-1:0];
-  integer s;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : present_update
+    integer s;
     if (!rst_n || flush) begin
       present_reg <= {SLOTS{1'b0}};
     end else begin

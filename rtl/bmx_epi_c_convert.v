@@ -3,9 +3,9 @@
 module bmx_epi_c_convert (
     input wire clk,
 
-    input wire [`BMX_ACC_W-1:0] in_bits,
-    input wire [           2:0] in_out_fmt,
-    input wire                  in_to_fp,
+    input wire [    `BMX_ACC_W-1:0] in_bits,
+    input wire [`BMX_OUT_FMT_W-1:0] in_out_fmt,
+    input wire                      in_to_fp,
 
     output wire [`BMX_ACC_W-1:0] out_value
 );
@@ -65,9 +65,9 @@ module bmx_epi_c_convert (
   reg s2_int_to_fp_reg;
 
   reg [4:0] s1_lead;
-  integer b;
 
-  always @(*) begin
+  always @(*) begin : s1_lead_logic
+    integer b;
     s1_lead = 5'd0;
     for (b = 0; b < W; b = b + 1) begin
       if (s1_value_reg[b]) begin

@@ -3,14 +3,14 @@
 module bmx_epi_convert (
     input wire clk,
 
-    input wire [`BMX_ACC_W-1:0] in_value,
-    input wire                  in_fp,
-    input wire                  in_to_fp,
-    input wire [           2:0] in_out_fmt,
-    input wire                  in_relu,
-    input wire                  in_scale_en,
-    input wire                  in_bias_en,
-    input wire                  in_c_en,
+    input wire [    `BMX_ACC_W-1:0] in_value,
+    input wire                      in_fp,
+    input wire                      in_to_fp,
+    input wire [`BMX_OUT_FMT_W-1:0] in_out_fmt,
+    input wire                      in_relu,
+    input wire                      in_scale_en,
+    input wire                      in_bias_en,
+    input wire                      in_c_en,
 
     input wire [`BMX_ACC_W-1:0] scale,
     input wire [`BMX_ACC_W-1:0] bias,
@@ -52,19 +52,19 @@ module bmx_epi_convert (
   end
 
   // stage 2: normalize
-  reg     [W-1:0] s2_value_reg;
-  reg     [  7:0] s2_exp_reg;
-  reg             s2_sign_reg;
-  reg             s2_int_to_fp_reg;
-  reg             s2_fp_reg;
-  reg     [  2:0] s2_fmt_reg;
-  reg             s2_relu_reg;
-  reg     [  2:0] s2_steps_reg;
+  reg [W-1:0] s2_value_reg;
+  reg [  7:0] s2_exp_reg;
+  reg         s2_sign_reg;
+  reg         s2_int_to_fp_reg;
+  reg         s2_fp_reg;
+  reg [  2:0] s2_fmt_reg;
+  reg         s2_relu_reg;
+  reg [  2:0] s2_steps_reg;
 
-  reg     [  4:0] s1_lead;
-  integer         b;
+  reg [  4:0] s1_lead;
 
-  always @(*) begin
+  always @(*) begin : s1_lead_logic
+    integer b;
     s1_lead = 5'd0;
     for (b = 0; b < W; b = b + 1) begin
       if (s1_value_reg[b]) begin
@@ -114,9 +114,9 @@ module bmx_epi_convert (
   localparam CTL_W = 8;
 
   reg [CTL_W-1:0] ctl_reg[0:STEP_LAT-1];
-  integer d;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : ctl_update
+    integer d;
     ctl_reg[0] <= {s3_fp_reg, s3_fmt_reg, s3_relu_reg, s3_steps_reg};
     for (d = 1; d < STEP_LAT; d = d + 1) begin
       ctl_reg[d] <= ctl_reg[d-1];
@@ -142,7 +142,8 @@ module bmx_epi_convert (
       .out_product(mul_product)
   );
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : mul_bypass_update
+    integer d;
     mul_bypass_reg[0] <= s3_value_reg;
     for (d = 1; d < MUL_LAT; d = d + 1) begin
       mul_bypass_reg[d] <= mul_bypass_reg[d-1];

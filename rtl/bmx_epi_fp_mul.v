@@ -66,19 +66,19 @@ module bmx_epi_fp_mul (
   end
 
   // stage 3: normalize so that bit 47 is the leading one
-  reg                  s3_sign_reg;
-  reg                  s3_nan_reg;
-  reg                  s3_inf_reg;
-  reg                  s3_zero_reg;
-  reg                  s3_over_reg;
-  reg     [ EXP_W-1:0] s3_exp_reg;
-  reg     [ EXP_W-1:0] s3_shift_reg;
-  reg     [PROD_W-1:0] s3_norm_reg;
+  reg              s3_sign_reg;
+  reg              s3_nan_reg;
+  reg              s3_inf_reg;
+  reg              s3_zero_reg;
+  reg              s3_over_reg;
+  reg [ EXP_W-1:0] s3_exp_reg;
+  reg [ EXP_W-1:0] s3_shift_reg;
+  reg [PROD_W-1:0] s3_norm_reg;
 
-  reg     [       5:0] s2_lead;
-  integer              b;
+  reg [       5:0] s2_lead;
 
-  always @(*) begin
+  always @(*) begin : s2_lead_logic
+    integer b;
     s2_lead = 6'd0;
     for (b = 0; b < PROD_W; b = b + 1) begin
       if (s2_product_reg[b]) begin

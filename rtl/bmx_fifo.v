@@ -12,7 +12,7 @@ module bmx_fifo #(
     output wire             m_valid,
     input  wire             m_ready,
     output wire [WIDTH-1:0] m_data,
-    output wire [PTR_W:0]   level
+    output wire [  PTR_W:0] level
 );
 
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];

@@ -9,17 +9,17 @@ module bmx_host (
     input  wire                       s_axil_awvalid,
     output wire                       s_axil_awready,
     input  wire [`BMX_REG_DATA_W-1:0] s_axil_wdata,
-    input  wire [                3:0] s_axil_wstrb,
+    input  wire [`BMX_REG_STRB_W-1:0] s_axil_wstrb,
     input  wire                       s_axil_wvalid,
     output wire                       s_axil_wready,
-    output wire [                1:0] s_axil_bresp,
+    output wire [    `BMX_RESP_W-1:0] s_axil_bresp,
     output wire                       s_axil_bvalid,
     input  wire                       s_axil_bready,
     input  wire [`BMX_REG_ADDR_W-1:0] s_axil_araddr,
     input  wire                       s_axil_arvalid,
     output wire                       s_axil_arready,
     output wire [`BMX_REG_DATA_W-1:0] s_axil_rdata,
-    output wire [                1:0] s_axil_rresp,
+    output wire [    `BMX_RESP_W-1:0] s_axil_rresp,
     output wire                       s_axil_rvalid,
     input  wire                       s_axil_rready,
 
@@ -29,7 +29,7 @@ module bmx_host (
     output wire                        dq_valid,
     input  wire                        dq_ready,
     output wire [     `BMX_ADDR_W-1:0] dq_addr,
-    output wire [                12:0] dq_bytes,
+    output wire [    `BMX_BYTES_W-1:0] dq_bytes,
     output wire [`BMX_DEST_ADDR_W-1:0] dq_dest_addr,
 
     // read data
@@ -40,7 +40,7 @@ module bmx_host (
     input wire                        rdone_valid,
     input wire [     `BMX_DEST_W-1:0] rdone_dest,
     input wire [`BMX_DEST_ADDR_W-1:0] rdone_addr,
-    input wire [                 1:0] rdone_resp,
+    input wire [     `BMX_RESP_W-1:0] rdone_resp,
 
     // completion records
     output wire                   rec_valid,
@@ -48,7 +48,7 @@ module bmx_host (
     output wire [`BMX_ADDR_W-1:0] rec_addr,
     output wire [`BMX_DATA_W-1:0] rec_data,
     input  wire                   rec_done_valid,
-    input  wire [            1:0] rec_done_resp,
+    input  wire [`BMX_RESP_W-1:0] rec_done_resp,
 
     // sequencer
     output wire                    job_valid,
@@ -57,54 +57,51 @@ module bmx_host (
     output wire [`BMX_INDEX_W-1:0] job_index,
     input  wire                    done_valid,
     output wire                    done_ready,
-    input  wire [             7:0] done_code,
-    input  wire [             1:0] done_resp,
+    input  wire [  `BMX_ERR_W-1:0] done_code,
+    input  wire [ `BMX_RESP_W-1:0] done_resp,
     output wire                    rec_ok,
-    // the abort port name is fixed by the top level
-    /* verilator lint_off SYMRSVDWORD */
-    output wire                    abort,
-    /* verilator lint_on SYMRSVDWORD */
+    output wire                    job_abort,
     input  wire                    seq_idle,
     input  wire                    axi_idle
 );
 
   // configuration and status
-  wire                    enable;
-  wire                    resume;
-  wire                    ring_reset;
-  wire [ `BMX_ADDR_W-1:6] ring_base;
-  wire [`BMX_INDEX_W-1:0] ring_mask;
-  wire [`BMX_INDEX_W-1:0] ring_tail;
-  wire [ `BMX_ADDR_W-1:5] comp_base;
-  wire                    busy;
-  wire                    halted;
-  wire [             7:0] halt_code;
-  wire [`BMX_INDEX_W-1:0] ring_head;
-  wire [`BMX_INDEX_W-1:0] error_index;
-  wire [             1:0] error_resp;
-  wire [            31:0] job_count;
-  wire                    irq_done_set;
-  wire                    irq_error_set;
+  wire                       enable;
+  wire                       resume;
+  wire                       ring_reset;
+  wire [    `BMX_ADDR_W-1:6] ring_base;
+  wire [   `BMX_INDEX_W-1:0] ring_mask;
+  wire [   `BMX_INDEX_W-1:0] ring_tail;
+  wire [    `BMX_ADDR_W-1:5] comp_base;
+  wire                       busy;
+  wire                       halted;
+  wire [     `BMX_ERR_W-1:0] halt_code;
+  wire [   `BMX_INDEX_W-1:0] ring_head;
+  wire [   `BMX_INDEX_W-1:0] error_index;
+  wire [    `BMX_RESP_W-1:0] error_resp;
+  wire [`BMX_REG_DATA_W-1:0] job_count;
+  wire                       irq_done_set;
+  wire                       irq_error_set;
 
   // fetch control
-  wire                    fetch_enable;
-  wire                    hand_enable;
-  wire                    clear;
-  wire [`BMX_INDEX_W-1:0] clear_index;
-  wire                    fetch_idle;
-  wire                    reads_pending;
-  wire                    hand_error;
-  wire [             7:0] hand_code;
-  wire [             1:0] hand_resp;
-  wire [`BMX_INDEX_W-1:0] hand_index;
+  wire                       fetch_enable;
+  wire                       hand_enable;
+  wire                       clear;
+  wire [   `BMX_INDEX_W-1:0] clear_index;
+  wire                       fetch_idle;
+  wire                       reads_pending;
+  wire                       hand_error;
+  wire [     `BMX_ERR_W-1:0] hand_code;
+  wire [    `BMX_RESP_W-1:0] hand_resp;
+  wire [   `BMX_INDEX_W-1:0] hand_index;
 
   // validation
-  wire                    check_start;
-  wire [ `BMX_DESC_W-1:0] check_desc;
-  wire                    check_read_error;
-  wire                    check_idle;
-  wire                    check_done;
-  wire [             7:0] check_code;
+  wire                       check_start;
+  wire [    `BMX_DESC_W-1:0] check_desc;
+  wire                       check_read_error;
+  wire                       check_idle;
+  wire                       check_done;
+  wire [     `BMX_ERR_W-1:0] check_code;
 
   bmx_host_regs u_regs (
       .clk           (clk),
@@ -233,7 +230,7 @@ module bmx_host (
       .done_code     (done_code),
       .done_resp     (done_resp),
       .rec_ok        (rec_ok),
-      .abort         (abort),
+      .job_abort     (job_abort),
       .seq_idle      (seq_idle),
       .axi_idle      (axi_idle),
       .rec_valid     (rec_valid),

@@ -9,9 +9,9 @@ module bmx_host_check (
     input wire [`BMX_DESC_W-1:0] desc,
     input wire                   read_error,
 
-    output wire       idle,
-    output wire       done,
-    output wire [7:0] code
+    output wire                  idle,
+    output wire                  done,
+    output wire [`BMX_ERR_W-1:0] code
 );
 
   localparam ADDR_W = `BMX_ADDR_W;
@@ -38,7 +38,7 @@ module bmx_host_check (
   wire [STRIDE_W-1:0] b_stride = desc[`BMX_DESC_B_STRIDE];
   wire [STRIDE_W-1:0] c_stride = desc[`BMX_DESC_C_STRIDE];
 
-  wire [2:0] in_fmt = control[`BMX_CTL_IN_FMT];
+  wire [`BMX_IN_FMT_W-1:0] in_fmt = control[`BMX_CTL_IN_FMT];
   wire [2:0] out_fmt = control[`BMX_CTL_OUT_FMT];
   wire trans_a = control[`BMX_CTL_TRANS_A];
   wire trans_b = control[`BMX_CTL_TRANS_B];

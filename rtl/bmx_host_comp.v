@@ -12,15 +12,15 @@ module bmx_host_comp (
     input wire [ `BMX_ADDR_W-1:5] comp_base,
 
     // status
-    output wire                    busy,
-    output wire                    halted,
-    output wire [             7:0] halt_code,
-    output wire [`BMX_INDEX_W-1:0] ring_head,
-    output wire [`BMX_INDEX_W-1:0] error_index,
-    output wire [             1:0] error_resp,
-    output wire [            31:0] job_count,
-    output wire                    irq_done_set,
-    output wire                    irq_error_set,
+    output wire                       busy,
+    output wire                       halted,
+    output wire [     `BMX_ERR_W-1:0] halt_code,
+    output wire [   `BMX_INDEX_W-1:0] ring_head,
+    output wire [   `BMX_INDEX_W-1:0] error_index,
+    output wire [    `BMX_RESP_W-1:0] error_resp,
+    output wire [`BMX_REG_DATA_W-1:0] job_count,
+    output wire                       irq_done_set,
+    output wire                       irq_error_set,
 
     // fetch control
     output wire                    fetch_enable,
@@ -30,24 +30,21 @@ module bmx_host_comp (
     input  wire                    fetch_idle,
     input  wire                    reads_pending,
     input  wire                    hand_error,
-    input  wire [             7:0] hand_code,
-    input  wire [             1:0] hand_resp,
+    input  wire [  `BMX_ERR_W-1:0] hand_code,
+    input  wire [ `BMX_RESP_W-1:0] hand_resp,
     input  wire [`BMX_INDEX_W-1:0] hand_index,
     input  wire                    job_valid,
     input  wire                    job_ready,
 
     // sequencer
-    input  wire       done_valid,
-    output wire       done_ready,
-    input  wire [7:0] done_code,
-    input  wire [1:0] done_resp,
-    output wire       rec_ok,
-    // the abort port name is fixed by the top level
-    /* verilator lint_off SYMRSVDWORD */
-    output wire       abort,
-    /* verilator lint_on SYMRSVDWORD */
-    input  wire       seq_idle,
-    input  wire       axi_idle,
+    input  wire                   done_valid,
+    output wire                   done_ready,
+    input  wire [ `BMX_ERR_W-1:0] done_code,
+    input  wire [`BMX_RESP_W-1:0] done_resp,
+    output wire                   rec_ok,
+    output wire                   job_abort,
+    input  wire                   seq_idle,
+    input  wire                   axi_idle,
 
     // completion records
     output wire                   rec_valid,
@@ -55,7 +52,7 @@ module bmx_host_comp (
     output wire [`BMX_ADDR_W-1:0] rec_addr,
     output wire [`BMX_DATA_W-1:0] rec_data,
     input  wire                   rec_done_valid,
-    input  wire [            1:0] rec_done_resp
+    input  wire [`BMX_RESP_W-1:0] rec_done_resp
 );
 
   localparam ADDR_W = `BMX_ADDR_W;
@@ -91,11 +88,11 @@ module bmx_host_comp (
   reg [ADDR_W-1:0] rec_addr_reg;
   reg rec_ok_reg;
   reg [INDEX_W-1:0] head_reg;
-  reg [31:0] job_count_reg;
+  reg [`BMX_REG_DATA_W-1:0] job_count_reg;
   reg halted_reg;
-  reg [7:0] halt_code_reg;
+  reg [`BMX_ERR_W-1:0] halt_code_reg;
   reg [INDEX_W-1:0] error_index_reg;
-  reg [1:0] error_resp_reg;
+  reg [`BMX_RESP_W-1:0] error_resp_reg;
   reg [7:0] fail_code_reg;
   reg [1:0] fail_resp_reg;
   reg [INDEX_W-1:0] fail_index_reg;
@@ -307,7 +304,7 @@ module bmx_host_comp (
   assign done_ready = ((state_reg == ST_RUN) && rec_idle) || (state_reg == ST_ABORT) ||
                       (state_reg == ST_ABORT_WAIT);
   assign rec_ok = rec_ok_reg;
-  assign abort = (state_reg == ST_ABORT);
+  assign job_abort = (state_reg == ST_ABORT);
 
   // fetch side
   assign fetch_enable = (state_reg == ST_RUN) && enable;

@@ -18,7 +18,7 @@ module bmx_host_fetch (
     output wire                        dq_valid,
     input  wire                        dq_ready,
     output wire [     `BMX_ADDR_W-1:0] dq_addr,
-    output wire [                12:0] dq_bytes,
+    output wire [    `BMX_BYTES_W-1:0] dq_bytes,
     output wire [`BMX_DEST_ADDR_W-1:0] dq_dest_addr,
 
     // read data
@@ -29,7 +29,7 @@ module bmx_host_fetch (
     input wire                        rdone_valid,
     input wire [     `BMX_DEST_W-1:0] rdone_dest,
     input wire [`BMX_DEST_ADDR_W-1:0] rdone_addr,
-    input wire [                 1:0] rdone_resp,
+    input wire [     `BMX_RESP_W-1:0] rdone_resp,
 
     // validation
     output wire                   check_start,
@@ -37,7 +37,7 @@ module bmx_host_fetch (
     output wire                   check_read_error,
     input  wire                   check_idle,
     input  wire                   check_done,
-    input  wire [            7:0] check_code,
+    input  wire [ `BMX_ERR_W-1:0] check_code,
 
     // hand-over in ring order
     output wire                    job_valid,
@@ -45,8 +45,8 @@ module bmx_host_fetch (
     output wire [ `BMX_DESC_W-1:0] job_desc,
     output wire [`BMX_INDEX_W-1:0] job_index,
     output wire                    hand_error,
-    output wire [             7:0] hand_code,
-    output wire [             1:0] hand_resp,
+    output wire [  `BMX_ERR_W-1:0] hand_code,
+    output wire [ `BMX_RESP_W-1:0] hand_resp,
     output wire [`BMX_INDEX_W-1:0] hand_index,
 
     output wire reads_pending,
@@ -137,8 +137,8 @@ module bmx_host_fetch (
   // occupancy
   reg any_wait;
   reg any_held;
-  integer s;
-  always @(*) begin
+  always @(*) begin : any_wait_logic
+    integer s;
     any_wait = 1'b0;
     any_held = 1'b0;
     for (s = 0; s < SLOTS; s = s + 1) begin
@@ -156,8 +156,8 @@ module bmx_host_fetch (
   assign dq_dest_addr = {{(DEST_ADDR_W - SLOT_W - 1) {1'b0}}, dq_slot_reg, 1'b0};
 
   // slot states
-  integer i;
-  always @(posedge clk) begin
+  always @(posedge clk) begin : slot_state_update
+    integer i;
     if (!rst_n || clear) begin
       for (i = 0; i < SLOTS; i = i + 1) begin
         slot_state_reg[i] <= SLOT_FREE;

@@ -9,17 +9,17 @@ module bmx_host_regs (
     input  wire                       s_axil_awvalid,
     output wire                       s_axil_awready,
     input  wire [`BMX_REG_DATA_W-1:0] s_axil_wdata,
-    input  wire [                3:0] s_axil_wstrb,
+    input  wire [`BMX_REG_STRB_W-1:0] s_axil_wstrb,
     input  wire                       s_axil_wvalid,
     output wire                       s_axil_wready,
-    output wire [                1:0] s_axil_bresp,
+    output wire [    `BMX_RESP_W-1:0] s_axil_bresp,
     output wire                       s_axil_bvalid,
     input  wire                       s_axil_bready,
     input  wire [`BMX_REG_ADDR_W-1:0] s_axil_araddr,
     input  wire                       s_axil_arvalid,
     output wire                       s_axil_arready,
     output wire [`BMX_REG_DATA_W-1:0] s_axil_rdata,
-    output wire [                1:0] s_axil_rresp,
+    output wire [    `BMX_RESP_W-1:0] s_axil_rresp,
     output wire                       s_axil_rvalid,
     input  wire                       s_axil_rready,
 
@@ -35,15 +35,15 @@ module bmx_host_regs (
     output wire [ `BMX_ADDR_W-1:5] comp_base,
 
     // status
-    input wire                    busy,
-    input wire                    halted,
-    input wire [             7:0] halt_code,
-    input wire [`BMX_INDEX_W-1:0] ring_head,
-    input wire [`BMX_INDEX_W-1:0] error_index,
-    input wire [             1:0] error_resp,
-    input wire [            31:0] job_count,
-    input wire                    irq_done_set,
-    input wire                    irq_error_set
+    input wire                       busy,
+    input wire                       halted,
+    input wire [     `BMX_ERR_W-1:0] halt_code,
+    input wire [   `BMX_INDEX_W-1:0] ring_head,
+    input wire [   `BMX_INDEX_W-1:0] error_index,
+    input wire [    `BMX_RESP_W-1:0] error_resp,
+    input wire [`BMX_REG_DATA_W-1:0] job_count,
+    input wire                       irq_done_set,
+    input wire                       irq_error_set
 );
 
   localparam ADDR_W = `BMX_REG_ADDR_W;

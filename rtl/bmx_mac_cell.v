@@ -6,14 +6,14 @@ module bmx_mac_cell (
     input wire clear,
 
     // systolic operands
-    input  wire [7:0] a_code_in,
-    input  wire [1:0] a_fmt_in,
-    input  wire       a_last_in,
-    input  wire [7:0] b_code_in,
-    output wire [7:0] a_code_out,
-    output wire [1:0] a_fmt_out,
-    output wire       a_last_out,
-    output wire [7:0] b_code_out,
+    input  wire [   `BMX_CODE_W-1:0] a_code_in,
+    input  wire [`BMX_GRP_FMT_W-1:0] a_fmt_in,
+    input  wire                      a_last_in,
+    input  wire [   `BMX_CODE_W-1:0] b_code_in,
+    output wire [   `BMX_CODE_W-1:0] a_code_out,
+    output wire [`BMX_GRP_FMT_W-1:0] a_fmt_out,
+    output wire                      a_last_out,
+    output wire [   `BMX_CODE_W-1:0] b_code_out,
 
     // finished group, valid while done is high
     output wire                                 done,

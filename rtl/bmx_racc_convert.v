@@ -3,22 +3,22 @@
 module bmx_racc_convert #(
     parameter TAG_W = 8
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   flush,
-    input  wire                   in_valid,
-    input  wire [      TAG_W-1:0] in_tag,
-    input  wire [            1:0] in_fmt,
-    input  wire [`BMX_GSUM_W-1:0] in_sum,
-    input  wire                   in_nan,
-    input  wire                   in_pinf,
-    input  wire                   in_ninf,
-    input  wire [            7:0] in_ascale,
-    input  wire [            7:0] in_bscale,
-    output wire                   out_valid,
-    output wire [      TAG_W-1:0] out_tag,
-    output wire [ `BMX_ACC_W-1:0] out_value,
-    output wire                   busy
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      flush,
+    input  wire                      in_valid,
+    input  wire [         TAG_W-1:0] in_tag,
+    input  wire [`BMX_GRP_FMT_W-1:0] in_fmt,
+    input  wire [   `BMX_GSUM_W-1:0] in_sum,
+    input  wire                      in_nan,
+    input  wire                      in_pinf,
+    input  wire                      in_ninf,
+    input  wire [  `BMX_SCALE_W-1:0] in_ascale,
+    input  wire [  `BMX_SCALE_W-1:0] in_bscale,
+    output wire                      out_valid,
+    output wire [         TAG_W-1:0] out_tag,
+    output wire [    `BMX_ACC_W-1:0] out_value,
+    output wire                      busy
 );
 
   localparam SUM_W = `BMX_GSUM_W;

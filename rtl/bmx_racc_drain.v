@@ -10,13 +10,13 @@ module bmx_racc_drain #(
     input wire                 frame_odd,
 
     // commands
-    input  wire                   dr_valid,
-    output wire                   dr_ready,
-    input  wire [ `BMX_JOB_W-1:0] dr_job,
-    input  wire [`BMX_SLOT_W-1:0] dr_slot0,
-    input  wire [            4:0] dr_bn,
-    input  wire [            5:0] dr_mv,
-    output wire                   dr_done,
+    input  wire                    dr_valid,
+    output wire                    dr_ready,
+    input  wire [  `BMX_JOB_W-1:0] dr_job,
+    input  wire [ `BMX_SLOT_W-1:0] dr_slot0,
+    input  wire [`BMX_BLOCK_W-1:0] dr_bn,
+    input  wire [`BMX_VALID_W-1:0] dr_mv,
+    output wire                    dr_done,
 
     // row units
     input  wire [      `BMX_SLOTS-1:0] slot_fp,
@@ -31,8 +31,8 @@ module bmx_racc_drain #(
     output wire                   ep_valid,
     input  wire                   ep_ready,
     output wire [ `BMX_JOB_W-1:0] ep_job,
-    output wire [            4:0] ep_row,
-    output wire [            5:0] ep_word,
+    output wire [ `BMX_ROW_W-1:0] ep_row,
+    output wire [`BMX_ACC_AW-1:0] ep_word,
     output wire                   ep_fp,
     output wire [`BMX_DATA_W-1:0] ep_data,
     output wire                   ep_last,
@@ -82,33 +82,33 @@ module bmx_racc_drain #(
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  wire    [   JOB_W-1:0] cmd_job = cmd_data[CMD_W-1-:JOB_W];
-  wire    [  SLOT_W-1:0] cmd_slot0 = cmd_data[MV_W+BN_W+:SLOT_W];
-  wire    [    BN_W-1:0] cmd_bn = cmd_data[MV_W+:BN_W];
-  wire    [    MV_W-1:0] cmd_mv = cmd_data[MV_W-1:0];
+  wire [   JOB_W-1:0] cmd_job = cmd_data[CMD_W-1-:JOB_W];
+  wire [  SLOT_W-1:0] cmd_slot0 = cmd_data[MV_W+BN_W+:SLOT_W];
+  wire [    BN_W-1:0] cmd_bn = cmd_data[MV_W+:BN_W];
+  wire [    MV_W-1:0] cmd_mv = cmd_data[MV_W-1:0];
 
   // slots of the command, bn consecutive from slot0, modulo 16
-  wire    [ 2*SLOTS-1:0] span = {{SLOTS{1'b0}}, ~({SLOTS{1'b1}} << cmd_bn)} << cmd_slot0;
-  wire    [   SLOTS-1:0] cmd_mask = span[SLOTS-1:0] | span[2*SLOTS-1:SLOTS];
+  wire [ 2*SLOTS-1:0] span = {{SLOTS{1'b0}}, ~({SLOTS{1'b1}} << cmd_bn)} << cmd_slot0;
+  wire [   SLOTS-1:0] cmd_mask = span[SLOTS-1:0] | span[2*SLOTS-1:SLOTS];
 
   // active command
-  reg                    act_valid_reg;
-  reg                    act_settled_reg;
-  reg     [   JOB_W-1:0] act_job_reg;
-  reg     [  SLOT_W-1:0] act_slot0_reg;
-  reg     [ COUNT_W-1:0] act_words_reg;
-  reg     [    MV_W-1:0] act_mv_reg;
-  reg     [   SLOTS-1:0] act_mask_reg;
-  reg     [  PAIR_W-1:0] pair_reg;
-  reg     [ COUNT_W-1:0] even_count_reg;
-  reg     [ COUNT_W-1:0] odd_count_reg;
+  reg                 act_valid_reg;
+  reg                 act_settled_reg;
+  reg  [   JOB_W-1:0] act_job_reg;
+  reg  [  SLOT_W-1:0] act_slot0_reg;
+  reg  [ COUNT_W-1:0] act_words_reg;
+  reg  [    MV_W-1:0] act_mv_reg;
+  reg  [   SLOTS-1:0] act_mask_reg;
+  reg  [  PAIR_W-1:0] pair_reg;
+  reg  [ COUNT_W-1:0] even_count_reg;
+  reg  [ COUNT_W-1:0] odd_count_reg;
 
   // rows whose unit has written the last value of every slot of the command
-  reg     [ROW_SPAN-1:0] row_ready_reg;
-  reg     [ROW_SPAN-1:0] row_ready_next;
-  integer                r;
+  reg  [ROW_SPAN-1:0] row_ready_reg;
+  reg  [ROW_SPAN-1:0] row_ready_next;
 
-  always @(*) begin
+  always @(*) begin : row_ready_logic
+    integer r;
     row_ready_next = {ROW_SPAN{1'b0}};
     for (r = 0; r < ROWS; r = r + 1) begin
       row_ready_next[r] = &(unit_final[SLOTS*r+:SLOTS] | ~act_mask_reg);
@@ -279,10 +279,10 @@ module bmx_racc_drain #(
   end
 
   // macro data of the unit read in the previous cycle
-  reg     [DATA_W-1:0] read_data;
-  integer              sel;
+  reg [DATA_W-1:0] read_data;
 
-  always @(*) begin
+  always @(*) begin : read_data_logic
+    integer sel;
     read_data = {DATA_W{1'b0}};
     for (sel = 0; sel < ROWS; sel = sel + 1) begin
       read_data = read_data | (unit_rd_data[DATA_W*sel+:DATA_W] & {DATA_W{read_sel_reg[sel]}});

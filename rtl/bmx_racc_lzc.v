@@ -22,14 +22,14 @@ module bmx_racc_lzc #(
     end
   endgenerate
 
-  reg     [BYTES-1:0] byte_zero;
-  reg     [      2:0] byte_count[0:BYTES-1];
-  reg                 found;
-  integer             b;
-  integer             k;
+  reg [BYTES-1:0] byte_zero;
+  reg [      2:0] byte_count[0:BYTES-1];
+  reg             found;
 
   // leading zeros inside each byte
-  always @(*) begin
+  always @(*) begin : byte_zero_logic
+    integer b;
+    integer k;
     for (b = 0; b < BYTES; b = b + 1) begin
       byte_zero[b]  = ~|padded[PADDED-1-8*b-:8];
       byte_count[b] = 3'd7;
@@ -42,7 +42,8 @@ module bmx_racc_lzc #(
   end
 
   // first non-zero byte from the left
-  always @(*) begin
+  always @(*) begin : count_logic
+    integer b;
     count = {BYTES[BYTE_W-1:0], 3'd0};
     found = 1'b0;
     for (b = 0; b < BYTES; b = b + 1) begin

@@ -1,27 +1,27 @@
 `include "bmx_defs.vh"
 
 module bmx_row_acc (
-    input wire                 clk,
-    input wire                 rst_n,
-    input wire                 flush,
-    input wire [`BMX_JOBS-1:0] poison,
-    input wire [          2:0] frame_phase,
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    flush,
+    input wire [   `BMX_JOBS-1:0] poison,
+    input wire [`BMX_PHASE_W-1:0] frame_phase,
 
     // group control, in the cycle column 0 arrives
-    input wire                   tk_valid,
-    input wire [ `BMX_JOB_W-1:0] tk_job,
-    input wire [`BMX_SLOT_W-1:0] tk_slot,
-    input wire                   tk_first,
-    input wire                   tk_last,
-    input wire [            1:0] tk_fmt,
-    input wire [            7:0] tk_ascale,
+    input wire                      tk_valid,
+    input wire [    `BMX_JOB_W-1:0] tk_job,
+    input wire [   `BMX_SLOT_W-1:0] tk_slot,
+    input wire                      tk_first,
+    input wire                      tk_last,
+    input wire [`BMX_GRP_FMT_W-1:0] tk_fmt,
+    input wire [  `BMX_SCALE_W-1:0] tk_ascale,
 
     // group sums, and the column scale one cycle later
-    input wire [`BMX_GSUM_W-1:0] row_sum,
-    input wire                   row_nan,
-    input wire                   row_pinf,
-    input wire                   row_ninf,
-    input wire [            7:0] col_bscale,
+    input wire [ `BMX_GSUM_W-1:0] row_sum,
+    input wire                    row_nan,
+    input wire                    row_pinf,
+    input wire                    row_ninf,
+    input wire [`BMX_SCALE_W-1:0] col_bscale,
 
     // drain
     input  wire                   drain_read,
@@ -70,7 +70,7 @@ module bmx_row_acc (
   reg [SLOT_W-1:0] grp_slot_reg;
   reg grp_first_reg;
   reg grp_last_reg;
-  reg [1:0] grp_fmt_reg;
+  reg [`BMX_GRP_FMT_W-1:0] grp_fmt_reg;
   reg [7:0] grp_ascale_reg;
   reg [DELAY_W-1:0] grp_delay_reg;
 
@@ -116,14 +116,14 @@ module bmx_row_acc (
   end
 
   // input registers
-  reg                  in_valid_reg;
-  reg [CONV_TAG_W-1:0] in_tag_reg;
-  reg [           1:0] in_fmt_reg;
-  reg [     SUM_W-1:0] in_sum_reg;
-  reg                  in_nan_reg;
-  reg                  in_pinf_reg;
-  reg                  in_ninf_reg;
-  reg [           7:0] in_ascale_reg;
+  reg                      in_valid_reg;
+  reg [    CONV_TAG_W-1:0] in_tag_reg;
+  reg [`BMX_GRP_FMT_W-1:0] in_fmt_reg;
+  reg [         SUM_W-1:0] in_sum_reg;
+  reg                      in_nan_reg;
+  reg                      in_pinf_reg;
+  reg                      in_ninf_reg;
+  reg [  `BMX_SCALE_W-1:0] in_ascale_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -174,21 +174,21 @@ module bmx_row_acc (
   // to 7 cycles to put lane 0 of every word in frame phase 6. The macro is
   // then read in phase 6 and written in phase 0, and the odd phases are left
   // to the drain. Each column leaves the delay line at the tap of its own delay.
-  reg     [ALIGN_TAPS-1:0] dly_valid_reg;
-  reg     [CONV_TAG_W-1:0] dly_tag_reg    [0:ALIGN_TAPS-1];
-  reg     [     ACC_W-1:0] dly_value_reg  [0:ALIGN_TAPS-1];
+  reg [ALIGN_TAPS-1:0] dly_valid_reg;
+  reg [CONV_TAG_W-1:0] dly_tag_reg    [0:ALIGN_TAPS-1];
+  reg [     ACC_W-1:0] dly_value_reg  [0:ALIGN_TAPS-1];
 
-  reg                      al_valid_reg;
-  reg     [CONV_TAG_W-1:0] al_tag_reg;
-  reg     [     ACC_W-1:0] al_value_reg;
+  reg                  al_valid_reg;
+  reg [CONV_TAG_W-1:0] al_tag_reg;
+  reg [     ACC_W-1:0] al_value_reg;
 
-  reg                      al_valid_next;
-  reg     [CONV_TAG_W-1:0] al_tag_next;
-  reg     [     ACC_W-1:0] al_value_next;
-  reg     [ALIGN_TAPS-1:0] dly_valid_next;
-  integer                  tap;
+  reg                  al_valid_next;
+  reg [CONV_TAG_W-1:0] al_tag_next;
+  reg [     ACC_W-1:0] al_value_next;
+  reg [ALIGN_TAPS-1:0] dly_valid_next;
 
-  always @(*) begin
+  always @(*) begin : al_valid_logic
+    integer tap;
     al_valid_next = conv_valid && (conv_tag[TAG_DELAY+:DELAY_W] == {DELAY_W{1'b0}});
     al_tag_next   = al_valid_next ? conv_tag : {CONV_TAG_W{1'b0}};
     al_value_next = al_valid_next ? conv_value : {ACC_W{1'b0}};
@@ -332,16 +332,15 @@ module bmx_row_acc (
   );
 
   // collect eight lanes, write in frame phase 0
-  wire    [LANE_W-1:0] sum_lane = sum_tag[TAG_COL+:LANE_W];
-  wire    [       1:0] sum_word = sum_tag[TAG_COL+LANE_W+:2];
-  wire                 sum_complete = sum_valid && (sum_lane == {LANE_W{1'b1}});
+  wire [LANE_W-1:0] sum_lane = sum_tag[TAG_COL+:LANE_W];
+  wire [       1:0] sum_word = sum_tag[TAG_COL+LANE_W+:2];
+  wire              sum_complete = sum_valid && (sum_lane == {LANE_W{1'b1}});
 
-  reg     [DATA_W-1:0] collect_reg;
-  reg                  write_pending_reg;
-  reg     [ACC_AW-1:0] write_addr_reg;
-  reg     [ JOB_W-1:0] write_job_reg;
-  reg                  write_final_reg;
-  integer              lane;
+  reg  [DATA_W-1:0] collect_reg;
+  reg               write_pending_reg;
+  reg  [ACC_AW-1:0] write_addr_reg;
+  reg  [ JOB_W-1:0] write_job_reg;
+  reg               write_final_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -351,7 +350,8 @@ module bmx_row_acc (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : collect_update
+    integer lane;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (sum_valid && (sum_lane == lane[LANE_W-1:0])) begin
         collect_reg[ACC_W*lane+:ACC_W] <= sum_value;

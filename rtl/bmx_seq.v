@@ -14,13 +14,10 @@ module bmx_seq (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                    done_valid,
     input  wire                    done_ready,
-    output wire [             7:0] done_code,
-    output wire [             1:0] done_resp,
+    output wire [  `BMX_ERR_W-1:0] done_code,
+    output wire [ `BMX_RESP_W-1:0] done_resp,
     input  wire                    rec_ok,
-    /* verilator lint_off SYMRSVDWORD */
-    // port name fixed by the top level
-    input  wire                    abort,
-    /* verilator lint_on SYMRSVDWORD */
+    input  wire                    job_abort,
     output wire                    seq_idle,
 
     // job context
@@ -34,57 +31,57 @@ module bmx_seq (
     output wire                       ld_valid,
     input  wire                       ld_ready,
     output wire [     `BMX_JOB_W-1:0] ld_job,
-    output wire [                1:0] ld_kind,
+    output wire [    `BMX_KIND_W-1:0] ld_kind,
     output wire                       ld_half,
     output wire [`BMX_TILE_IDX_W-1:0] ld_tm0,
     output wire [`BMX_TILE_IDX_W-1:0] ld_tn0,
-    output wire [                4:0] ld_bm,
-    output wire [                4:0] ld_bn,
+    output wire [   `BMX_BLOCK_W-1:0] ld_bm,
+    output wire [   `BMX_BLOCK_W-1:0] ld_bn,
     output wire [     `BMX_DIM_W-1:0] ld_k0,
-    output wire [                8:0] ld_kv,
-    output wire [                4:0] ld_pitch,
+    output wire [      `BMX_KP_W-1:0] ld_kv,
+    output wire [   `BMX_PITCH_W-1:0] ld_pitch,
     output wire [   `BMX_BANK_AW-1:0] ld_base,
     input  wire                       ld_issued,
     input  wire                       ld_issued_half,
-    input  wire [                1:0] ld_issued_kind,
-    input  wire [               10:0] ld_issued_count,
+    input  wire [    `BMX_KIND_W-1:0] ld_issued_kind,
+    input  wire [   `BMX_ISSUE_W-1:0] ld_issued_count,
 
     // read completions
     input wire                        rdone_valid,
     input wire [     `BMX_DEST_W-1:0] rdone_dest,
     input wire [`BMX_DEST_ADDR_W-1:0] rdone_addr,
     input wire [      `BMX_JOB_W-1:0] rdone_job,
-    input wire [                 1:0] rdone_resp,
+    input wire [     `BMX_RESP_W-1:0] rdone_resp,
 
     // compute
-    output wire                    cmp_valid,
-    input  wire                    cmp_ready,
-    output wire [  `BMX_JOB_W-1:0] cmp_job,
-    output wire                    cmp_half,
-    output wire [             3:0] cmp_ti,
-    output wire [             3:0] cmp_tj,
-    output wire [             3:0] cmp_groups,
-    output wire [             5:0] cmp_kv_last,
-    output wire [             5:0] cmp_mv,
-    output wire [             5:0] cmp_nv,
-    output wire [ `BMX_SLOT_W-1:0] cmp_slot,
-    output wire                    cmp_first,
-    output wire                    cmp_last,
-    output wire                    cmp_release,
-    output wire [             4:0] cmp_a_pitch,
-    output wire [             4:0] cmp_b_pitch,
-    output wire [`BMX_BANK_AW-1:0] cmp_b_base,
-    input  wire                    half_free,
-    input  wire                    half_free_id,
+    output wire                     cmp_valid,
+    input  wire                     cmp_ready,
+    output wire [   `BMX_JOB_W-1:0] cmp_job,
+    output wire                     cmp_half,
+    output wire [  `BMX_TILE_W-1:0] cmp_ti,
+    output wire [  `BMX_TILE_W-1:0] cmp_tj,
+    output wire [`BMX_GROUPS_W-1:0] cmp_groups,
+    output wire [ `BMX_VALID_W-1:0] cmp_kv_last,
+    output wire [ `BMX_VALID_W-1:0] cmp_mv,
+    output wire [ `BMX_VALID_W-1:0] cmp_nv,
+    output wire [  `BMX_SLOT_W-1:0] cmp_slot,
+    output wire                     cmp_first,
+    output wire                     cmp_last,
+    output wire                     cmp_release,
+    output wire [ `BMX_PITCH_W-1:0] cmp_a_pitch,
+    output wire [ `BMX_PITCH_W-1:0] cmp_b_pitch,
+    output wire [ `BMX_BANK_AW-1:0] cmp_b_base,
+    input  wire                     half_free,
+    input  wire                     half_free_id,
 
     // drain
-    output wire                   dr_valid,
-    input  wire                   dr_ready,
-    output wire [ `BMX_JOB_W-1:0] dr_job,
-    output wire [`BMX_SLOT_W-1:0] dr_slot0,
-    output wire [            4:0] dr_bn,
-    output wire [            5:0] dr_mv,
-    input  wire                   dr_done,
+    output wire                    dr_valid,
+    input  wire                    dr_ready,
+    output wire [  `BMX_JOB_W-1:0] dr_job,
+    output wire [ `BMX_SLOT_W-1:0] dr_slot0,
+    output wire [`BMX_BLOCK_W-1:0] dr_bn,
+    output wire [`BMX_VALID_W-1:0] dr_mv,
+    input  wire                    dr_done,
 
     // stores
     output wire                       st_valid,
@@ -92,14 +89,14 @@ module bmx_seq (
     output wire [     `BMX_JOB_W-1:0] st_job,
     output wire [`BMX_TILE_IDX_W-1:0] st_tm,
     output wire [`BMX_TILE_IDX_W-1:0] st_tn0,
-    output wire [                4:0] st_bn,
+    output wire [   `BMX_BLOCK_W-1:0] st_bn,
     output wire                       st_first,
     input  wire                       st_done,
     input  wire [     `BMX_JOB_W-1:0] st_done_job,
     input  wire [      `BMX_JOBS-1:0] wr_pending,
     input  wire                       wdone_valid,
     input  wire [     `BMX_JOB_W-1:0] wdone_job,
-    input  wire [                1:0] wdone_resp,
+    input  wire [    `BMX_RESP_W-1:0] wdone_resp,
 
     // unit idle
     input wire agen_idle,
@@ -122,138 +119,136 @@ module bmx_seq (
   localparam [QUIET_W-1:0] QUIET_CYCLES = 3'd4;
 
   // sequencer state
-  reg     [                1:0] state_reg;
-  reg     [                1:0] state_next;
+  reg  [                  1:0] state_reg;
+  reg  [                  1:0] state_next;
 
   // job tags, allocated in turn
-  reg     [          JOB_W-1:0] head_reg;
-  reg     [          JOB_W-1:0] head_next;
-  reg     [          JOB_W-1:0] tail_reg;
-  reg     [          JOB_W-1:0] tail_next;
-  reg     [        COUNT_W-1:0] count_reg;
-  reg     [        COUNT_W-1:0] count_next;
-  reg     [           JOBS-1:0] tag_valid_reg;
-  reg     [           JOBS-1:0] tag_valid_next;
-  reg     [           JOBS-1:0] tag_ready_reg;
-  reg     [           JOBS-1:0] tag_ready_next;
-  reg     [           JOBS-1:0] tag_walked_reg;
-  reg     [           JOBS-1:0] tag_walked_next;
+  reg  [            JOB_W-1:0] head_reg;
+  reg  [            JOB_W-1:0] head_next;
+  reg  [            JOB_W-1:0] tail_reg;
+  reg  [            JOB_W-1:0] tail_next;
+  reg  [          COUNT_W-1:0] count_reg;
+  reg  [          COUNT_W-1:0] count_next;
+  reg  [             JOBS-1:0] tag_valid_reg;
+  reg  [             JOBS-1:0] tag_valid_next;
+  reg  [             JOBS-1:0] tag_ready_reg;
+  reg  [             JOBS-1:0] tag_ready_next;
+  reg  [             JOBS-1:0] tag_walked_reg;
+  reg  [             JOBS-1:0] tag_walked_next;
 
   // job table
-  reg     [                4:0] job_m_reg                           [0:JOBS-1];
-  reg     [                4:0] job_n_reg                           [0:JOBS-1];
-  reg     [     `BMX_DIM_W-1:0] job_k_reg                           [0:JOBS-1];
-  reg     [               11:0] job_mt_reg                          [0:JOBS-1];
-  reg     [               11:0] job_nt_reg                          [0:JOBS-1];
-  reg     [                4:0] job_bm_reg                          [0:JOBS-1];
-  reg     [                4:0] job_bn_reg                          [0:JOBS-1];
-  reg     [                8:0] job_kp_reg                          [0:JOBS-1];
-  reg     [                7:0] job_a_words_reg                     [0:JOBS-1];
-  reg     [           JOBS-1:0] job_mx_reg;
-  reg     [           JOBS-1:0] job_trans_a_reg;
-  reg     [           JOBS-1:0] job_trans_b_reg;
-  reg     [           JOBS-1:0] job_fence_reg;
+  reg  [                  4:0] job_m_reg                           [0:JOBS-1];
+  reg  [                  4:0] job_n_reg                           [0:JOBS-1];
+  reg  [       `BMX_DIM_W-1:0] job_k_reg                           [0:JOBS-1];
+  reg  [                 11:0] job_mt_reg                          [0:JOBS-1];
+  reg  [                 11:0] job_nt_reg                          [0:JOBS-1];
+  reg  [                  4:0] job_bm_reg                          [0:JOBS-1];
+  reg  [                  4:0] job_bn_reg                          [0:JOBS-1];
+  reg  [                  8:0] job_kp_reg                          [0:JOBS-1];
+  reg  [                  7:0] job_a_words_reg                     [0:JOBS-1];
+  reg  [             JOBS-1:0] job_mx_reg;
+  reg  [             JOBS-1:0] job_trans_a_reg;
+  reg  [             JOBS-1:0] job_trans_b_reg;
+  reg  [             JOBS-1:0] job_fence_reg;
 
   // store accounting
-  reg     [       STORES_W-1:0] stores_reg                          [0:JOBS-1];
-  reg     [       STORES_W-1:0] stores_next                         [0:JOBS-1];
-  reg     [           JOBS-1:0] stores_end_reg;
-  reg     [           JOBS-1:0] stores_end_next;
-  reg     [           JOBS-1:0] finished_reg;
-  reg     [           JOBS-1:0] finished_next;
+  reg  [         STORES_W-1:0] stores_reg                          [0:JOBS-1];
+  reg  [         STORES_W-1:0] stores_next                         [0:JOBS-1];
+  reg  [             JOBS-1:0] stores_end_reg;
+  reg  [             JOBS-1:0] stores_end_next;
+  reg  [             JOBS-1:0] finished_reg;
+  reg  [             JOBS-1:0] finished_next;
 
   // job order and errors
-  reg     [                1:0] records_reg;
-  reg     [                1:0] records_next;
-  reg     [           JOBS-1:0] poison_reg;
-  reg     [           JOBS-1:0] poison_next;
-  reg                           fail_valid_reg;
-  reg                           fail_valid_next;
-  reg     [          JOB_W-1:0] fail_job_reg;
-  reg     [          JOB_W-1:0] fail_job_next;
-  reg     [                7:0] fail_code_reg;
-  reg     [                7:0] fail_code_next;
-  reg     [                1:0] fail_resp_reg;
-  reg     [                1:0] fail_resp_next;
-  reg                           abort_reg;
-  reg                           abort_next;
-  reg     [        QUIET_W-1:0] quiet_reg;
-  reg     [        QUIET_W-1:0] quiet_next;
+  reg  [                  1:0] records_reg;
+  reg  [                  1:0] records_next;
+  reg  [             JOBS-1:0] poison_reg;
+  reg  [             JOBS-1:0] poison_next;
+  reg                          fail_valid_reg;
+  reg                          fail_valid_next;
+  reg  [            JOB_W-1:0] fail_job_reg;
+  reg  [            JOB_W-1:0] fail_job_next;
+  reg  [                  7:0] fail_code_reg;
+  reg  [                  7:0] fail_code_next;
+  reg  [                  1:0] fail_resp_reg;
+  reg  [                  1:0] fail_resp_next;
+  reg                          abort_reg;
+  reg                          abort_next;
+  reg  [          QUIET_W-1:0] quiet_reg;
+  reg  [          QUIET_W-1:0] quiet_next;
 
   // done
-  reg                           done_valid_reg;
-  reg                           done_valid_next;
-  reg     [                7:0] done_code_reg;
-  reg     [                7:0] done_code_next;
-  reg     [                1:0] done_resp_reg;
-  reg     [                1:0] done_resp_next;
+  reg                          done_valid_reg;
+  reg                          done_valid_next;
+  reg  [       `BMX_ERR_W-1:0] done_code_reg;
+  reg  [       `BMX_ERR_W-1:0] done_code_next;
+  reg  [      `BMX_RESP_W-1:0] done_resp_reg;
+  reg  [      `BMX_RESP_W-1:0] done_resp_next;
 
   // job context
-  reg                           ctx_valid_reg;
-  reg     [          JOB_W-1:0] ctx_job_reg;
-  reg     [    `BMX_DESC_W-1:0] ctx_desc_reg;
-
-  integer                       t;
+  reg                          ctx_valid_reg;
+  reg  [            JOB_W-1:0] ctx_job_reg;
+  reg  [      `BMX_DESC_W-1:0] ctx_desc_reg;
 
   // sub-unit wires
-  wire                          shape_valid;
-  wire    [          JOB_W-1:0] shape_job;
-  wire    [               11:0] shape_mt;
-  wire    [               11:0] shape_nt;
-  wire    [                4:0] shape_bm;
-  wire    [                4:0] shape_bn;
-  wire    [                8:0] shape_kp;
-  wire    [                7:0] shape_a_words;
-  wire                          shape_busy;
+  wire                         shape_valid;
+  wire [            JOB_W-1:0] shape_job;
+  wire [                 11:0] shape_mt;
+  wire [                 11:0] shape_nt;
+  wire [                  4:0] shape_bm;
+  wire [                  4:0] shape_bn;
+  wire [                  8:0] shape_kp;
+  wire [                  7:0] shape_a_words;
+  wire                         shape_busy;
 
-  wire    [          JOB_W-1:0] walk_job;
-  wire                          walk_take;
-  wire                          view_half;
-  wire                          view_loaded;
-  wire                          view_start;
-  wire    [                1:0] view_state;
-  wire    [          JOB_W-1:0] view_job;
-  wire    [`BMX_TILE_IDX_W-1:0] view_tm0;
-  wire    [`BMX_TILE_IDX_W-1:0] view_tn0;
-  wire    [                4:0] view_bm;
-  wire    [                4:0] view_bn;
-  wire    [                3:0] view_groups;
-  wire    [                5:0] view_kv_last;
-  wire    [                4:0] view_a_pitch;
-  wire    [                4:0] view_b_pitch;
-  wire    [   `BMX_BANK_AW-1:0] view_b_base;
-  wire                          view_first;
-  wire                          view_last;
-  wire                          view_edge_row;
-  wire                          view_edge_col;
-  wire                          view_job_end;
-  wire    [                5:0] view_mv_edge;
-  wire    [                5:0] view_nv_edge;
+  wire [            JOB_W-1:0] walk_job;
+  wire                         walk_take;
+  wire                         view_half;
+  wire                         view_loaded;
+  wire                         view_start;
+  wire [`BMX_HALF_STATE_W-1:0] view_state;
+  wire [            JOB_W-1:0] view_job;
+  wire [  `BMX_TILE_IDX_W-1:0] view_tm0;
+  wire [  `BMX_TILE_IDX_W-1:0] view_tn0;
+  wire [     `BMX_BLOCK_W-1:0] view_bm;
+  wire [     `BMX_BLOCK_W-1:0] view_bn;
+  wire [    `BMX_GROUPS_W-1:0] view_groups;
+  wire [     `BMX_VALID_W-1:0] view_kv_last;
+  wire [     `BMX_PITCH_W-1:0] view_a_pitch;
+  wire [     `BMX_PITCH_W-1:0] view_b_pitch;
+  wire [     `BMX_BANK_AW-1:0] view_b_base;
+  wire                         view_first;
+  wire                         view_last;
+  wire                         view_edge_row;
+  wire                         view_edge_col;
+  wire                         view_job_end;
+  wire [     `BMX_VALID_W-1:0] view_mv_edge;
+  wire [     `BMX_VALID_W-1:0] view_nv_edge;
 
-  wire                          row_valid;
-  wire    [          JOB_W-1:0] row_job;
-  wire    [    `BMX_SLOT_W-1:0] row_slot0;
-  wire    [                4:0] row_bn;
-  wire    [                5:0] row_mv;
-  wire    [`BMX_TILE_IDX_W-1:0] row_tm;
-  wire    [`BMX_TILE_IDX_W-1:0] row_tn0;
-  wire                          row_first;
-  wire                          row_job_end;
+  wire                         row_valid;
+  wire [            JOB_W-1:0] row_job;
+  wire [      `BMX_SLOT_W-1:0] row_slot0;
+  wire [     `BMX_BLOCK_W-1:0] row_bn;
+  wire [     `BMX_VALID_W-1:0] row_mv;
+  wire [  `BMX_TILE_IDX_W-1:0] row_tm;
+  wire [  `BMX_TILE_IDX_W-1:0] row_tn0;
+  wire                         row_first;
+  wire                         row_job_end;
 
-  wire                          slot_drain_valid;
-  wire    [     `BMX_SLOTS-1:0] slot_drain_mask;
-  wire                          slot_free_valid;
-  wire    [     `BMX_SLOTS-1:0] slot_free_mask;
-  wire                          st_fire;
-  wire    [          JOB_W-1:0] st_fire_job;
-  wire                          st_fire_job_end;
+  wire                         slot_drain_valid;
+  wire [       `BMX_SLOTS-1:0] slot_drain_mask;
+  wire                         slot_free_valid;
+  wire [       `BMX_SLOTS-1:0] slot_free_mask;
+  wire                         st_fire;
+  wire [            JOB_W-1:0] st_fire_job;
+  wire                         st_fire_job_end;
 
   // intake
-  wire    [     `BMX_DIM_W-1:0] desc_m = job_desc[`BMX_DESC_M];
-  wire    [     `BMX_DIM_W-1:0] desc_n = job_desc[`BMX_DESC_N];
-  wire                          running = (state_reg == SEQ_RUN);
-  wire                          flushing = (state_reg == SEQ_FLUSH);
-  wire                          discard = !running;
+  wire [       `BMX_DIM_W-1:0] desc_m = job_desc[`BMX_DESC_M];
+  wire [       `BMX_DIM_W-1:0] desc_n = job_desc[`BMX_DESC_N];
+  wire                         running = (state_reg == SEQ_RUN);
+  wire                         flushing = (state_reg == SEQ_FLUSH);
+  wire                         discard = !running;
   assign job_ready = discard || (count_reg != JOBS[COUNT_W-1:0]);
   wire accept = job_valid && job_ready && running;
 
@@ -413,7 +408,8 @@ module bmx_seq (
 
   // store accounting: a job is finished once every store is done, and its done
   // waits for its write responses one cycle later
-  always @(*) begin
+  always @(*) begin : stores_end_logic
+    integer t;
     stores_end_next = stores_end_reg;
     for (t = 0; t < JOBS; t = t + 1) begin
       stores_next[t] = stores_reg[t]
@@ -431,7 +427,8 @@ module bmx_seq (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : stores_end_update
+    integer t;
     if (!rst_n) begin
       stores_end_reg <= {JOBS{1'b0}};
       finished_reg   <= {JOBS{1'b0}};
@@ -469,12 +466,13 @@ module bmx_seq (
   end
 
   // failed job, the oldest with an error, and poison from it onwards
-  always @(*) begin
+  always @(*) begin : fail_valid_logic
+    integer t;
     fail_valid_next = fail_valid_reg;
     fail_job_next   = fail_job_reg;
     fail_code_next  = fail_code_reg;
     fail_resp_next  = fail_resp_reg;
-    abort_next      = abort_reg || abort;
+    abort_next      = abort_reg || job_abort;
 
     if (error_older) begin
       fail_valid_next = 1'b1;
@@ -487,7 +485,7 @@ module bmx_seq (
     end
     // an abort in the flush cycle itself is kept for one more flush
     if (flushing) begin
-      abort_next = abort;
+      abort_next = job_abort;
     end
 
     for (t = 0; t < JOBS; t = t + 1) begin
@@ -536,7 +534,7 @@ module bmx_seq (
         end
       end
       SEQ_FLUSH: begin
-        state_next = (abort_reg || abort) ? SEQ_RUN : SEQ_REPORT;
+        state_next = (abort_reg || job_abort) ? SEQ_RUN : SEQ_REPORT;
       end
       default: begin
         if (done_fire) begin
@@ -544,7 +542,7 @@ module bmx_seq (
         end
       end
     endcase
-    if (abort && (state_reg != SEQ_FLUSH)) begin
+    if (job_abort && (state_reg != SEQ_FLUSH)) begin
       state_next = SEQ_DRAIN;
       quiet_next = {QUIET_W{1'b0}};
     end
@@ -578,7 +576,7 @@ module bmx_seq (
       done_resp_next  = fail_resp_reg;
     end
     // an abort withdraws a done that the host has not taken
-    if (abort || abort_reg) begin
+    if (job_abort || abort_reg) begin
       done_valid_next = 1'b0;
     end
   end

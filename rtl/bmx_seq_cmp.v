@@ -8,53 +8,53 @@ module bmx_seq_cmp (
     input wire [`BMX_JOBS-1:0] poison,
 
     // half under compute
-    output wire                       view_half,
-    output wire                       view_start,
-    input  wire [                1:0] view_state,
-    input  wire                       view_loaded,
-    input  wire [     `BMX_JOB_W-1:0] view_job,
-    input  wire [`BMX_TILE_IDX_W-1:0] view_tm0,
-    input  wire [`BMX_TILE_IDX_W-1:0] view_tn0,
-    input  wire [                4:0] view_bm,
-    input  wire [                4:0] view_bn,
-    input  wire [                3:0] view_groups,
-    input  wire [                5:0] view_kv_last,
-    input  wire [                4:0] view_a_pitch,
-    input  wire [                4:0] view_b_pitch,
-    input  wire [   `BMX_BANK_AW-1:0] view_b_base,
-    input  wire                       view_first,
-    input  wire                       view_last,
-    input  wire                       view_edge_row,
-    input  wire                       view_edge_col,
-    input  wire                       view_job_end,
-    input  wire [                5:0] view_mv_edge,
-    input  wire [                5:0] view_nv_edge,
+    output wire                         view_half,
+    output wire                         view_start,
+    input  wire [`BMX_HALF_STATE_W-1:0] view_state,
+    input  wire                         view_loaded,
+    input  wire [       `BMX_JOB_W-1:0] view_job,
+    input  wire [  `BMX_TILE_IDX_W-1:0] view_tm0,
+    input  wire [  `BMX_TILE_IDX_W-1:0] view_tn0,
+    input  wire [     `BMX_BLOCK_W-1:0] view_bm,
+    input  wire [     `BMX_BLOCK_W-1:0] view_bn,
+    input  wire [    `BMX_GROUPS_W-1:0] view_groups,
+    input  wire [     `BMX_VALID_W-1:0] view_kv_last,
+    input  wire [     `BMX_PITCH_W-1:0] view_a_pitch,
+    input  wire [     `BMX_PITCH_W-1:0] view_b_pitch,
+    input  wire [     `BMX_BANK_AW-1:0] view_b_base,
+    input  wire                         view_first,
+    input  wire                         view_last,
+    input  wire                         view_edge_row,
+    input  wire                         view_edge_col,
+    input  wire                         view_job_end,
+    input  wire [     `BMX_VALID_W-1:0] view_mv_edge,
+    input  wire [     `BMX_VALID_W-1:0] view_nv_edge,
 
     // compute commands
-    output wire                    cmp_valid,
-    input  wire                    cmp_ready,
-    output wire [  `BMX_JOB_W-1:0] cmp_job,
-    output wire                    cmp_half,
-    output wire [             3:0] cmp_ti,
-    output wire [             3:0] cmp_tj,
-    output wire [             3:0] cmp_groups,
-    output wire [             5:0] cmp_kv_last,
-    output wire [             5:0] cmp_mv,
-    output wire [             5:0] cmp_nv,
-    output wire [ `BMX_SLOT_W-1:0] cmp_slot,
-    output wire                    cmp_first,
-    output wire                    cmp_last,
-    output wire                    cmp_release,
-    output wire [             4:0] cmp_a_pitch,
-    output wire [             4:0] cmp_b_pitch,
-    output wire [`BMX_BANK_AW-1:0] cmp_b_base,
+    output wire                     cmp_valid,
+    input  wire                     cmp_ready,
+    output wire [   `BMX_JOB_W-1:0] cmp_job,
+    output wire                     cmp_half,
+    output wire [  `BMX_TILE_W-1:0] cmp_ti,
+    output wire [  `BMX_TILE_W-1:0] cmp_tj,
+    output wire [`BMX_GROUPS_W-1:0] cmp_groups,
+    output wire [ `BMX_VALID_W-1:0] cmp_kv_last,
+    output wire [ `BMX_VALID_W-1:0] cmp_mv,
+    output wire [ `BMX_VALID_W-1:0] cmp_nv,
+    output wire [  `BMX_SLOT_W-1:0] cmp_slot,
+    output wire                     cmp_first,
+    output wire                     cmp_last,
+    output wire                     cmp_release,
+    output wire [ `BMX_PITCH_W-1:0] cmp_a_pitch,
+    output wire [ `BMX_PITCH_W-1:0] cmp_b_pitch,
+    output wire [ `BMX_BANK_AW-1:0] cmp_b_base,
 
     // finished block rows
     output wire                       row_valid,
     output wire [     `BMX_JOB_W-1:0] row_job,
     output wire [    `BMX_SLOT_W-1:0] row_slot0,
-    output wire [                4:0] row_bn,
-    output wire [                5:0] row_mv,
+    output wire [   `BMX_BLOCK_W-1:0] row_bn,
+    output wire [   `BMX_VALID_W-1:0] row_mv,
     output wire [`BMX_TILE_IDX_W-1:0] row_tm,
     output wire [`BMX_TILE_IDX_W-1:0] row_tn0,
     output wire                       row_first,
@@ -114,8 +114,6 @@ module bmx_seq_cmp (
   reg [`BMX_TILE_IDX_W-1:0] out_row_tn0_reg;
   reg out_row_job_end_reg;
 
-  integer s;
-
   wire last_col = ({1'b0, tj_reg} + 5'd1 == view_bn);
   wire last_row = ({1'b0, ti_reg} + 5'd1 == view_bm);
   wire release_half = last_col && last_row;
@@ -162,7 +160,8 @@ module bmx_seq_cmp (
   end
 
   // slot table
-  always @(*) begin
+  always @(*) begin : slot_state_logic
+    integer s;
     for (s = 0; s < `BMX_SLOTS; s = s + 1) begin
       slot_state_next[s] = slot_state_reg[s];
       if (build && (slot_reg == s[`BMX_SLOT_W-1:0])) begin
@@ -177,7 +176,8 @@ module bmx_seq_cmp (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : slot_state_update
+    integer s;
     for (s = 0; s < `BMX_SLOTS; s = s + 1) begin
       if (!rst_n || flush) begin
         slot_state_reg[s] <= SLOT_FREE;

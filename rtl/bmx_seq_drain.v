@@ -14,21 +14,21 @@ module bmx_seq_drain (
     input wire                       row_valid,
     input wire [     `BMX_JOB_W-1:0] row_job,
     input wire [    `BMX_SLOT_W-1:0] row_slot0,
-    input wire [                4:0] row_bn,
-    input wire [                5:0] row_mv,
+    input wire [   `BMX_BLOCK_W-1:0] row_bn,
+    input wire [   `BMX_VALID_W-1:0] row_mv,
     input wire [`BMX_TILE_IDX_W-1:0] row_tm,
     input wire [`BMX_TILE_IDX_W-1:0] row_tn0,
     input wire                       row_first,
     input wire                       row_job_end,
 
     // drain commands
-    output wire                   dr_valid,
-    input  wire                   dr_ready,
-    output wire [ `BMX_JOB_W-1:0] dr_job,
-    output wire [`BMX_SLOT_W-1:0] dr_slot0,
-    output wire [            4:0] dr_bn,
-    output wire [            5:0] dr_mv,
-    input  wire                   dr_done,
+    output wire                    dr_valid,
+    input  wire                    dr_ready,
+    output wire [  `BMX_JOB_W-1:0] dr_job,
+    output wire [ `BMX_SLOT_W-1:0] dr_slot0,
+    output wire [`BMX_BLOCK_W-1:0] dr_bn,
+    output wire [`BMX_VALID_W-1:0] dr_mv,
+    input  wire                    dr_done,
 
     // store commands
     output wire                       st_valid,
@@ -36,7 +36,7 @@ module bmx_seq_drain (
     output wire [     `BMX_JOB_W-1:0] st_job,
     output wire [`BMX_TILE_IDX_W-1:0] st_tm,
     output wire [`BMX_TILE_IDX_W-1:0] st_tn0,
-    output wire [                4:0] st_bn,
+    output wire [   `BMX_BLOCK_W-1:0] st_bn,
     output wire                       st_first,
 
     // store accounting

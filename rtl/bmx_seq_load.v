@@ -6,22 +6,22 @@ module bmx_seq_load (
     input wire flush,
 
     // job under the walker
-    output wire [`BMX_JOB_W-1:0] walk_job,
-    input  wire                  walk_ready,
-    output wire                  walk_take,
-    input  wire [           4:0] walk_m_tail,
-    input  wire [           4:0] walk_n_tail,
-    input  wire [`BMX_DIM_W-1:0] walk_k,
-    input  wire [          11:0] walk_mt,
-    input  wire [          11:0] walk_nt,
-    input  wire [           4:0] walk_bm,
-    input  wire [           4:0] walk_bn,
-    input  wire [           8:0] walk_kp,
-    input  wire [           7:0] walk_a_words,
-    input  wire                  walk_mx,
-    input  wire                  walk_trans_a,
-    input  wire                  walk_trans_b,
-    input  wire                  walk_fence,
+    output wire [  `BMX_JOB_W-1:0] walk_job,
+    input  wire                    walk_ready,
+    output wire                    walk_take,
+    input  wire [  `BMX_ROW_W-1:0] walk_m_tail,
+    input  wire [  `BMX_ROW_W-1:0] walk_n_tail,
+    input  wire [  `BMX_DIM_W-1:0] walk_k,
+    input  wire [`BMX_TILES_W-1:0] walk_mt,
+    input  wire [`BMX_TILES_W-1:0] walk_nt,
+    input  wire [`BMX_BLOCK_W-1:0] walk_bm,
+    input  wire [`BMX_BLOCK_W-1:0] walk_bn,
+    input  wire [   `BMX_KP_W-1:0] walk_kp,
+    input  wire [`BMX_BANK_AW-1:0] walk_a_words,
+    input  wire                    walk_mx,
+    input  wire                    walk_trans_a,
+    input  wire                    walk_trans_b,
+    input  wire                    walk_fence,
 
     // job order
     input wire [ `BMX_JOBS-1:0] poison,
@@ -32,20 +32,20 @@ module bmx_seq_load (
     output wire                       ld_valid,
     input  wire                       ld_ready,
     output wire [     `BMX_JOB_W-1:0] ld_job,
-    output wire [                1:0] ld_kind,
+    output wire [    `BMX_KIND_W-1:0] ld_kind,
     output wire                       ld_half,
     output wire [`BMX_TILE_IDX_W-1:0] ld_tm0,
     output wire [`BMX_TILE_IDX_W-1:0] ld_tn0,
-    output wire [                4:0] ld_bm,
-    output wire [                4:0] ld_bn,
+    output wire [   `BMX_BLOCK_W-1:0] ld_bm,
+    output wire [   `BMX_BLOCK_W-1:0] ld_bn,
     output wire [     `BMX_DIM_W-1:0] ld_k0,
-    output wire [                8:0] ld_kv,
-    output wire [                4:0] ld_pitch,
+    output wire [      `BMX_KP_W-1:0] ld_kv,
+    output wire [   `BMX_PITCH_W-1:0] ld_pitch,
     output wire [   `BMX_BANK_AW-1:0] ld_base,
     input  wire                       ld_issued,
     input  wire                       ld_issued_half,
-    input  wire [                1:0] ld_issued_kind,
-    input  wire [               10:0] ld_issued_count,
+    input  wire [    `BMX_KIND_W-1:0] ld_issued_kind,
+    input  wire [   `BMX_ISSUE_W-1:0] ld_issued_count,
 
     // read completions
     input wire                        rdone_valid,
@@ -56,27 +56,27 @@ module bmx_seq_load (
     /* verilator lint_on UNUSEDSIGNAL */
 
     // half seen by the compute walker
-    input  wire                       view_half,
-    input  wire                       view_start,
-    output wire [                1:0] view_state,
-    output wire                       view_loaded,
-    output wire [     `BMX_JOB_W-1:0] view_job,
-    output wire [`BMX_TILE_IDX_W-1:0] view_tm0,
-    output wire [`BMX_TILE_IDX_W-1:0] view_tn0,
-    output wire [                4:0] view_bm,
-    output wire [                4:0] view_bn,
-    output wire [                3:0] view_groups,
-    output wire [                5:0] view_kv_last,
-    output wire [                4:0] view_a_pitch,
-    output wire [                4:0] view_b_pitch,
-    output wire [   `BMX_BANK_AW-1:0] view_b_base,
-    output wire                       view_first,
-    output wire                       view_last,
-    output wire                       view_edge_row,
-    output wire                       view_edge_col,
-    output wire                       view_job_end,
-    output wire [                5:0] view_mv_edge,
-    output wire [                5:0] view_nv_edge,
+    input  wire                         view_half,
+    input  wire                         view_start,
+    output wire [`BMX_HALF_STATE_W-1:0] view_state,
+    output wire                         view_loaded,
+    output wire [       `BMX_JOB_W-1:0] view_job,
+    output wire [  `BMX_TILE_IDX_W-1:0] view_tm0,
+    output wire [  `BMX_TILE_IDX_W-1:0] view_tn0,
+    output wire [     `BMX_BLOCK_W-1:0] view_bm,
+    output wire [     `BMX_BLOCK_W-1:0] view_bn,
+    output wire [    `BMX_GROUPS_W-1:0] view_groups,
+    output wire [     `BMX_VALID_W-1:0] view_kv_last,
+    output wire [     `BMX_PITCH_W-1:0] view_a_pitch,
+    output wire [     `BMX_PITCH_W-1:0] view_b_pitch,
+    output wire [     `BMX_BANK_AW-1:0] view_b_base,
+    output wire                         view_first,
+    output wire                         view_last,
+    output wire                         view_edge_row,
+    output wire                         view_edge_col,
+    output wire                         view_job_end,
+    output wire [     `BMX_VALID_W-1:0] view_mv_edge,
+    output wire [     `BMX_VALID_W-1:0] view_nv_edge,
 
     // feeders done with a half
     input wire half_free,
@@ -182,9 +182,6 @@ module bmx_seq_load (
   reg [`BMX_BANK_AW-1:0] cmd_base_next;
   reg cmd_mx_reg;
 
-  integer i;
-  integer k;
-
   // position to staged panel; a job just set up is taken at its origin
   wire cur_valid = pos_valid_reg || walk_ready;
   wire [`BMX_TILE_IDX_W-1:0] cur_tm0 = pos_valid_reg ? pos_tm0_reg : {`BMX_TILE_IDX_W{1'b0}};
@@ -249,7 +246,9 @@ module bmx_seq_load (
   // loaded when every kind of the panel has its issue count and as many completions
   reg [1:0] half_loaded;
 
-  always @(*) begin
+  always @(*) begin : half_loaded_logic
+    integer i;
+    integer k;
     for (i = 0; i < 2; i = i + 1) begin
       half_loaded[i] = (half_state_reg[i] == HALF_LOADING);
       for (k = 0; k < KINDS; k = k + 1) begin
@@ -359,7 +358,8 @@ module bmx_seq_load (
   end
 
   // half states
-  always @(*) begin
+  always @(*) begin : half_state_logic
+    integer i;
     for (i = 0; i < 2; i = i + 1) begin
       half_state_next[i] = half_state_reg[i];
       case (half_state_reg[i])
@@ -423,7 +423,8 @@ module bmx_seq_load (
   end
 
   // load accounting
-  always @(*) begin
+  always @(*) begin : issued_logic
+    integer i;
     issued_next = issued_reg;
     for (i = 0; i < 2 * KINDS; i = i + 1) begin
       rdone_count_next[i] = rdone_count_reg[i];
@@ -443,7 +444,8 @@ module bmx_seq_load (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : issued_update
+    integer i;
     if (!rst_n || flush) begin
       issued_reg <= {2 * KINDS{1'b0}};
       for (i = 0; i < 2 * KINDS; i = i + 1) begin

@@ -14,14 +14,14 @@ module bmx_seq_shape (
     input wire                  in_trans_b,
 
     // block shape out
-    output wire                  out_valid,
-    output wire [`BMX_JOB_W-1:0] out_job,
-    output wire [          11:0] out_mt,
-    output wire [          11:0] out_nt,
-    output wire [           4:0] out_bm,
-    output wire [           4:0] out_bn,
-    output wire [           8:0] out_kp,
-    output wire [           7:0] out_a_words,
+    output wire                    out_valid,
+    output wire [  `BMX_JOB_W-1:0] out_job,
+    output wire [`BMX_TILES_W-1:0] out_mt,
+    output wire [`BMX_TILES_W-1:0] out_nt,
+    output wire [`BMX_BLOCK_W-1:0] out_bm,
+    output wire [`BMX_BLOCK_W-1:0] out_bn,
+    output wire [   `BMX_KP_W-1:0] out_kp,
+    output wire [`BMX_BANK_AW-1:0] out_a_words,
 
     output wire busy
 );

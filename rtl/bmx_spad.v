@@ -21,25 +21,25 @@ module bmx_spad (
     input wire [     `BMX_DATA_W-1:0] rw_data,
 
     // compute commands
-    input  wire                    cmp_valid,
-    output wire                    cmp_ready,
-    input  wire [  `BMX_JOB_W-1:0] cmp_job,
-    input  wire                    cmp_half,
-    input  wire [             3:0] cmp_ti,
-    input  wire [             3:0] cmp_tj,
-    input  wire [             3:0] cmp_groups,
-    input  wire [             5:0] cmp_kv_last,
-    input  wire [             5:0] cmp_mv,
-    input  wire [             5:0] cmp_nv,
-    input  wire [ `BMX_SLOT_W-1:0] cmp_slot,
-    input  wire                    cmp_first,
-    input  wire                    cmp_last,
-    input  wire                    cmp_release,
-    input  wire [             4:0] cmp_a_pitch,
-    input  wire [             4:0] cmp_b_pitch,
-    input  wire [`BMX_BANK_AW-1:0] cmp_b_base,
-    output wire                    half_free,
-    output wire                    half_free_id,
+    input  wire                     cmp_valid,
+    output wire                     cmp_ready,
+    input  wire [   `BMX_JOB_W-1:0] cmp_job,
+    input  wire                     cmp_half,
+    input  wire [  `BMX_TILE_W-1:0] cmp_ti,
+    input  wire [  `BMX_TILE_W-1:0] cmp_tj,
+    input  wire [`BMX_GROUPS_W-1:0] cmp_groups,
+    input  wire [ `BMX_VALID_W-1:0] cmp_kv_last,
+    input  wire [ `BMX_VALID_W-1:0] cmp_mv,
+    input  wire [ `BMX_VALID_W-1:0] cmp_nv,
+    input  wire [  `BMX_SLOT_W-1:0] cmp_slot,
+    input  wire                     cmp_first,
+    input  wire                     cmp_last,
+    input  wire                     cmp_release,
+    input  wire [ `BMX_PITCH_W-1:0] cmp_a_pitch,
+    input  wire [ `BMX_PITCH_W-1:0] cmp_b_pitch,
+    input  wire [ `BMX_BANK_AW-1:0] cmp_b_base,
+    output wire                     half_free,
+    output wire                     half_free_id,
 
     // array streams
     output wire [`BMX_ROWS*8-1:0] arr_a_code,
@@ -48,14 +48,14 @@ module bmx_spad (
     output wire [  `BMX_ROWS-1:0] arr_a_last,
 
     // group control
-    output wire                   grp_valid,
-    output wire [ `BMX_JOB_W-1:0] grp_job,
-    output wire [`BMX_SLOT_W-1:0] grp_slot,
-    output wire                   grp_first,
-    output wire                   grp_last,
-    output wire [            1:0] grp_fmt,
-    output wire [`BMX_ROWS*8-1:0] grp_ascale,
-    output wire [            7:0] grp_bscale,
+    output wire                      grp_valid,
+    output wire [    `BMX_JOB_W-1:0] grp_job,
+    output wire [   `BMX_SLOT_W-1:0] grp_slot,
+    output wire                      grp_first,
+    output wire                      grp_last,
+    output wire [`BMX_GRP_FMT_W-1:0] grp_fmt,
+    output wire [   `BMX_ROWS*8-1:0] grp_ascale,
+    output wire [  `BMX_SCALE_W-1:0] grp_bscale,
 
     output wire spad_idle
 );
@@ -100,35 +100,35 @@ module bmx_spad (
     end
   end
 
-  wire [ BANK_SEL_W-1:0] wr_bank = wr_addr_reg[DEST_AW-1:AW];
-  wire [         AW-1:0] wr_word = wr_addr_reg[AW-1:0];
+  wire [       BANK_SEL_W-1:0] wr_bank = wr_addr_reg[DEST_AW-1:AW];
+  wire [               AW-1:0] wr_word = wr_addr_reg[AW-1:0];
 
   // feeder
-  wire                   rd_valid;
-  wire                   rd_half;
-  wire [            2:0] rd_bank;
-  wire [         AW-1:0] rd_a_addr;
-  wire [         AW-1:0] rd_b_addr;
-  wire                   sc_valid;
-  wire [            6:0] sc_a_word;
-  wire [            6:0] sc_b_word;
-  wire                   sk_valid;
-  wire [            4:0] sk_step;
-  wire                   sk_mx;
-  wire [            1:0] sk_fmt;
-  wire                   sk_a_lane_major;
-  wire                   sk_b_lane_major;
-  wire                   sk_a_nibble;
-  wire                   sk_b_nibble;
-  wire [      LANES-1:0] sk_a_mask;
-  wire [      LANES-1:0] sk_b_mask;
-  wire [ `BMX_JOB_W-1:0] sk_job;
-  wire [`BMX_SLOT_W-1:0] sk_slot;
-  wire                   sk_first;
-  wire                   sk_last;
-  wire [            5:0] sk_mv;
-  wire [            5:0] sk_nv;
-  wire                   feeder_idle;
+  wire                         rd_valid;
+  wire                         rd_half;
+  wire [ `BMX_HALF_BANK_W-1:0] rd_bank;
+  wire [               AW-1:0] rd_a_addr;
+  wire [               AW-1:0] rd_b_addr;
+  wire                         sc_valid;
+  wire [`BMX_SCALE_WORD_W-1:0] sc_a_word;
+  wire [`BMX_SCALE_WORD_W-1:0] sc_b_word;
+  wire                         sk_valid;
+  wire [      `BMX_STEP_W-1:0] sk_step;
+  wire                         sk_mx;
+  wire [   `BMX_GRP_FMT_W-1:0] sk_fmt;
+  wire                         sk_a_lane_major;
+  wire                         sk_b_lane_major;
+  wire                         sk_a_nibble;
+  wire                         sk_b_nibble;
+  wire [            LANES-1:0] sk_a_mask;
+  wire [            LANES-1:0] sk_b_mask;
+  wire [       `BMX_JOB_W-1:0] sk_job;
+  wire [      `BMX_SLOT_W-1:0] sk_slot;
+  wire                         sk_first;
+  wire                         sk_last;
+  wire [     `BMX_VALID_W-1:0] sk_mv;
+  wire [     `BMX_VALID_W-1:0] sk_nv;
+  wire                         feeder_idle;
 
   bmx_spad_feeder u_feeder (
       .clk            (clk),

@@ -5,62 +5,62 @@ module bmx_spad_feeder (
     input wire rst_n,
 
     // job context
-    input wire                  ctx_valid,
-    input wire [`BMX_JOB_W-1:0] ctx_job,
-    input wire [           1:0] ctx_fmt,
-    input wire                  ctx_trans_a,
-    input wire                  ctx_trans_b,
-    input wire [ `BMX_JOBS-1:0] poison,
-    input wire                  flush,
+    input wire                      ctx_valid,
+    input wire [    `BMX_JOB_W-1:0] ctx_job,
+    input wire [`BMX_GRP_FMT_W-1:0] ctx_fmt,
+    input wire                      ctx_trans_a,
+    input wire                      ctx_trans_b,
+    input wire [     `BMX_JOBS-1:0] poison,
+    input wire                      flush,
 
     // compute commands
-    input  wire                    cmp_valid,
-    output wire                    cmp_ready,
-    input  wire [  `BMX_JOB_W-1:0] cmp_job,
-    input  wire                    cmp_half,
-    input  wire [             3:0] cmp_ti,
-    input  wire [             3:0] cmp_tj,
-    input  wire [             3:0] cmp_groups,
-    input  wire [             5:0] cmp_kv_last,
-    input  wire [             5:0] cmp_mv,
-    input  wire [             5:0] cmp_nv,
-    input  wire [ `BMX_SLOT_W-1:0] cmp_slot,
-    input  wire                    cmp_first,
-    input  wire                    cmp_last,
-    input  wire                    cmp_release,
-    input  wire [             4:0] cmp_a_pitch,
-    input  wire [             4:0] cmp_b_pitch,
-    input  wire [`BMX_BANK_AW-1:0] cmp_b_base,
+    input  wire                     cmp_valid,
+    output wire                     cmp_ready,
+    input  wire [   `BMX_JOB_W-1:0] cmp_job,
+    input  wire                     cmp_half,
+    input  wire [  `BMX_TILE_W-1:0] cmp_ti,
+    input  wire [  `BMX_TILE_W-1:0] cmp_tj,
+    input  wire [`BMX_GROUPS_W-1:0] cmp_groups,
+    input  wire [ `BMX_VALID_W-1:0] cmp_kv_last,
+    input  wire [ `BMX_VALID_W-1:0] cmp_mv,
+    input  wire [ `BMX_VALID_W-1:0] cmp_nv,
+    input  wire [  `BMX_SLOT_W-1:0] cmp_slot,
+    input  wire                     cmp_first,
+    input  wire                     cmp_last,
+    input  wire                     cmp_release,
+    input  wire [ `BMX_PITCH_W-1:0] cmp_a_pitch,
+    input  wire [ `BMX_PITCH_W-1:0] cmp_b_pitch,
+    input  wire [ `BMX_BANK_AW-1:0] cmp_b_base,
 
     // bank reads
-    output wire                    rd_valid,
-    output wire                    rd_half,
-    output wire [             2:0] rd_bank,
-    output wire [`BMX_BANK_AW-1:0] rd_a_addr,
-    output wire [`BMX_BANK_AW-1:0] rd_b_addr,
+    output wire                        rd_valid,
+    output wire                        rd_half,
+    output wire [`BMX_HALF_BANK_W-1:0] rd_bank,
+    output wire [    `BMX_BANK_AW-1:0] rd_a_addr,
+    output wire [    `BMX_BANK_AW-1:0] rd_b_addr,
 
     // scale reads, half as rd_half
-    output wire       sc_valid,
-    output wire [6:0] sc_a_word,
-    output wire [6:0] sc_b_word,
+    output wire                         sc_valid,
+    output wire [`BMX_SCALE_WORD_W-1:0] sc_a_word,
+    output wire [`BMX_SCALE_WORD_W-1:0] sc_b_word,
 
     // skew buffer writes, two cycles after the bank read
-    output wire                   sk_valid,
-    output wire [            4:0] sk_step,
-    output wire                   sk_mx,
-    output wire [            1:0] sk_fmt,
-    output wire                   sk_a_lane_major,
-    output wire                   sk_b_lane_major,
-    output wire                   sk_a_nibble,
-    output wire                   sk_b_nibble,
-    output wire [  `BMX_ROWS-1:0] sk_a_mask,
-    output wire [  `BMX_COLS-1:0] sk_b_mask,
-    output wire [ `BMX_JOB_W-1:0] sk_job,
-    output wire [`BMX_SLOT_W-1:0] sk_slot,
-    output wire                   sk_first,
-    output wire                   sk_last,
-    output wire [            5:0] sk_mv,
-    output wire [            5:0] sk_nv,
+    output wire                      sk_valid,
+    output wire [   `BMX_STEP_W-1:0] sk_step,
+    output wire                      sk_mx,
+    output wire [`BMX_GRP_FMT_W-1:0] sk_fmt,
+    output wire                      sk_a_lane_major,
+    output wire                      sk_b_lane_major,
+    output wire                      sk_a_nibble,
+    output wire                      sk_b_nibble,
+    output wire [     `BMX_ROWS-1:0] sk_a_mask,
+    output wire [     `BMX_COLS-1:0] sk_b_mask,
+    output wire [    `BMX_JOB_W-1:0] sk_job,
+    output wire [   `BMX_SLOT_W-1:0] sk_slot,
+    output wire                      sk_first,
+    output wire                      sk_last,
+    output wire [  `BMX_VALID_W-1:0] sk_mv,
+    output wire [  `BMX_VALID_W-1:0] sk_nv,
 
     output reg  half_free,
     output reg  half_free_id,
@@ -77,13 +77,12 @@ module bmx_spad_feeder (
   localparam CMD_W = `BMX_JOB_W + 1 + 4 + 4 + 4 + 6 + 6 + 6 + `BMX_SLOT_W + 3 + 5 + 5 + AW;
 
   // job context per tag
-  reg [1:0] ctx_fmt_reg[0:`BMX_JOBS-1];
+  reg [`BMX_GRP_FMT_W-1:0] ctx_fmt_reg[0:`BMX_JOBS-1];
   reg [`BMX_JOBS-1:0] ctx_trans_a_reg;
   reg [`BMX_JOBS-1:0] ctx_trans_b_reg;
 
-  integer tag;
-
-  always @(posedge clk) begin
+  always @(posedge clk) begin : ctx_fmt_update
+    integer tag;
     if (!rst_n) begin
       for (tag = 0; tag < `BMX_JOBS; tag = tag + 1) begin
         ctx_fmt_reg[tag] <= 2'd0;
@@ -158,7 +157,7 @@ module bmx_spad_feeder (
           q_release, q_a_pitch, q_b_pitch, q_b_base} = queue_data;
 
   function [LANES-1:0] thermometer;
-    input [5:0] count;
+    input [`BMX_VALID_W-1:0] count;
     integer e;
     reg [LANES-1:0] mask;
     begin
@@ -172,8 +171,8 @@ module bmx_spad_feeder (
   // four panel rows per tile in every bank, so a tile starts 4 * t * pitch
   // words into the region
   function [AW-1:0] tile_rows;
-    input [3:0] tile;
-    input [4:0] pitch;
+    input [`BMX_TILE_W-1:0] tile;
+    input [`BMX_PITCH_W-1:0] pitch;
     reg [AW-1:0] four_pitch;
     begin
       four_pitch = {1'b0, pitch, 2'b00};

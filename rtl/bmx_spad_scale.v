@@ -6,36 +6,36 @@ module bmx_spad_scale (
     input wire flush,
 
     // scale words from the read port
-    input wire                   wr_valid,
-    input wire                   wr_operand_b,
-    input wire [            7:0] wr_addr,
-    input wire [`BMX_DATA_W-1:0] wr_data,
+    input wire                     wr_valid,
+    input wire                     wr_operand_b,
+    input wire [`BMX_SCALE_AW-1:0] wr_addr,
+    input wire [  `BMX_DATA_W-1:0] wr_data,
 
     // one read per group, in the cycle of its first bank read
-    input wire       rd_valid,
-    input wire       rd_half,
-    input wire [6:0] rd_a_word,
-    input wire [6:0] rd_b_word,
+    input wire                         rd_valid,
+    input wire                         rd_half,
+    input wire [`BMX_SCALE_WORD_W-1:0] rd_a_word,
+    input wire [`BMX_SCALE_WORD_W-1:0] rd_b_word,
 
     // group control in the cycle before t0
-    input wire                   gc_valid,
-    input wire                   gc_mx,
-    input wire [            1:0] gc_fmt,
-    input wire [ `BMX_JOB_W-1:0] gc_job,
-    input wire [`BMX_SLOT_W-1:0] gc_slot,
-    input wire                   gc_first,
-    input wire                   gc_last,
-    input wire [            5:0] gc_mv,
-    input wire [            5:0] gc_nv,
+    input wire                      gc_valid,
+    input wire                      gc_mx,
+    input wire [`BMX_GRP_FMT_W-1:0] gc_fmt,
+    input wire [    `BMX_JOB_W-1:0] gc_job,
+    input wire [   `BMX_SLOT_W-1:0] gc_slot,
+    input wire                      gc_first,
+    input wire                      gc_last,
+    input wire [  `BMX_VALID_W-1:0] gc_mv,
+    input wire [  `BMX_VALID_W-1:0] gc_nv,
 
-    output reg                    grp_valid,
-    output reg  [ `BMX_JOB_W-1:0] grp_job,
-    output reg  [`BMX_SLOT_W-1:0] grp_slot,
-    output reg                    grp_first,
-    output reg                    grp_last,
-    output reg  [            1:0] grp_fmt,
-    output reg  [`BMX_ROWS*8-1:0] grp_ascale,
-    output wire [            7:0] grp_bscale
+    output reg                       grp_valid,
+    output reg  [    `BMX_JOB_W-1:0] grp_job,
+    output reg  [   `BMX_SLOT_W-1:0] grp_slot,
+    output reg                       grp_first,
+    output reg                       grp_last,
+    output reg  [`BMX_GRP_FMT_W-1:0] grp_fmt,
+    output reg  [   `BMX_ROWS*8-1:0] grp_ascale,
+    output wire [  `BMX_SCALE_W-1:0] grp_bscale
 );
 
   localparam WORDS = 128;
@@ -112,9 +112,8 @@ module bmx_spad_scale (
   reg [WIDTH-1:0] a_group_scale;
   reg [WIDTH-1:0] b_group_scale;
 
-  integer lane;
-
-  always @* begin
+  always @* begin : a_group_scale_logic
+    integer lane;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       a_group_scale[SCALE_W*lane+:SCALE_W] = (gc_mx && (lane < gc_mv)) ?
           a_scale_reg[SCALE_W*lane+:SCALE_W] : UNIT;

@@ -5,7 +5,7 @@ module bmx_spad_skew (
 
     input wire                   wr_valid,
     input wire                   wr_lane_major,
-    input wire [            4:0] wr_step,
+    input wire [`BMX_STEP_W-1:0] wr_step,
     input wire [`BMX_DATA_W-1:0] wr_codes,
 
     input  wire [  `BMX_ROWS-1:0] lane_active,
@@ -21,12 +21,11 @@ module bmx_spad_skew (
   // lane shifts once per cycle. Codes are stored unpacked, so a group owns
   // exactly the 32 positions of its own output window, and a job can follow
   // any other with no gap whatever the formats and orientations.
-  reg [LANE_W-1:0] lane_reg[0:LANES-1];
+  reg [LANE_W-1:0] lane_reg [0:LANES-1];
   reg [LANE_W-1:0] lane_next[0:LANES-1];
 
-  integer lane;
-
-  always @* begin
+  always @* begin : skew_logic
+    integer lane;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_next[lane] = {{CODE_W{1'b0}}, lane_reg[lane][LANE_W-1:CODE_W]};
       // lane-major words fill one lane, K-major words one position per lane
@@ -38,7 +37,8 @@ module bmx_spad_skew (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : skew_update
+    integer lane;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_reg[lane] <= lane_next[lane];
     end

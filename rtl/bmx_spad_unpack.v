@@ -13,10 +13,9 @@ module bmx_spad_unpack (
 
   wire [HALF_W-1:0] nibbles = nibble_half ? word[`BMX_DATA_W-1:HALF_W] : word[HALF_W-1:0];
 
-  integer e;
-
   // element e is byte e, or nibble e of the selected half, low nibble first
-  always @* begin
+  always @* begin : codes_logic
+    integer e;
     for (e = 0; e < ELEMENTS; e = e + 1) begin
       if (!mask[e]) begin
         codes[8*e+:8] = 8'd0;

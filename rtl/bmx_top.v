@@ -9,54 +9,54 @@ module bmx_top (
     input  wire                       s_axil_awvalid,
     output wire                       s_axil_awready,
     input  wire [`BMX_REG_DATA_W-1:0] s_axil_wdata,
-    input  wire [                3:0] s_axil_wstrb,
+    input  wire [`BMX_REG_STRB_W-1:0] s_axil_wstrb,
     input  wire                       s_axil_wvalid,
     output wire                       s_axil_wready,
-    output wire [                1:0] s_axil_bresp,
+    output wire [    `BMX_RESP_W-1:0] s_axil_bresp,
     output wire                       s_axil_bvalid,
     input  wire                       s_axil_bready,
     input  wire [`BMX_REG_ADDR_W-1:0] s_axil_araddr,
     input  wire                       s_axil_arvalid,
     output wire                       s_axil_arready,
     output wire [`BMX_REG_DATA_W-1:0] s_axil_rdata,
-    output wire [                1:0] s_axil_rresp,
+    output wire [    `BMX_RESP_W-1:0] s_axil_rresp,
     output wire                       s_axil_rvalid,
     input  wire                       s_axil_rready,
 
     // memory port
-    output wire [  `BMX_ID_W-1:0] m_axi_arid,
-    output wire [`BMX_ADDR_W-1:0] m_axi_araddr,
-    output wire [ `BMX_LEN_W-1:0] m_axi_arlen,
-    output wire [            2:0] m_axi_arsize,
-    output wire [            1:0] m_axi_arburst,
-    output wire [            3:0] m_axi_arcache,
-    output wire [            2:0] m_axi_arprot,
-    output wire                   m_axi_arvalid,
-    input  wire                   m_axi_arready,
-    input  wire [  `BMX_ID_W-1:0] m_axi_rid,
-    input  wire [`BMX_DATA_W-1:0] m_axi_rdata,
-    input  wire [            1:0] m_axi_rresp,
-    input  wire                   m_axi_rlast,
-    input  wire                   m_axi_rvalid,
-    output wire                   m_axi_rready,
-    output wire [  `BMX_ID_W-1:0] m_axi_awid,
-    output wire [`BMX_ADDR_W-1:0] m_axi_awaddr,
-    output wire [ `BMX_LEN_W-1:0] m_axi_awlen,
-    output wire [            2:0] m_axi_awsize,
-    output wire [            1:0] m_axi_awburst,
-    output wire [            3:0] m_axi_awcache,
-    output wire [            2:0] m_axi_awprot,
-    output wire                   m_axi_awvalid,
-    input  wire                   m_axi_awready,
-    output wire [`BMX_DATA_W-1:0] m_axi_wdata,
-    output wire [`BMX_STRB_W-1:0] m_axi_wstrb,
-    output wire                   m_axi_wlast,
-    output wire                   m_axi_wvalid,
-    input  wire                   m_axi_wready,
-    input  wire [  `BMX_ID_W-1:0] m_axi_bid,
-    input  wire [            1:0] m_axi_bresp,
-    input  wire                   m_axi_bvalid,
-    output wire                   m_axi_bready,
+    output wire [       `BMX_ID_W-1:0] m_axi_arid,
+    output wire [     `BMX_ADDR_W-1:0] m_axi_araddr,
+    output wire [      `BMX_LEN_W-1:0] m_axi_arlen,
+    output wire [ `BMX_AXI_SIZE_W-1:0] m_axi_arsize,
+    output wire [`BMX_AXI_BURST_W-1:0] m_axi_arburst,
+    output wire [`BMX_AXI_CACHE_W-1:0] m_axi_arcache,
+    output wire [ `BMX_AXI_PROT_W-1:0] m_axi_arprot,
+    output wire                        m_axi_arvalid,
+    input  wire                        m_axi_arready,
+    input  wire [       `BMX_ID_W-1:0] m_axi_rid,
+    input  wire [     `BMX_DATA_W-1:0] m_axi_rdata,
+    input  wire [     `BMX_RESP_W-1:0] m_axi_rresp,
+    input  wire                        m_axi_rlast,
+    input  wire                        m_axi_rvalid,
+    output wire                        m_axi_rready,
+    output wire [       `BMX_ID_W-1:0] m_axi_awid,
+    output wire [     `BMX_ADDR_W-1:0] m_axi_awaddr,
+    output wire [      `BMX_LEN_W-1:0] m_axi_awlen,
+    output wire [ `BMX_AXI_SIZE_W-1:0] m_axi_awsize,
+    output wire [`BMX_AXI_BURST_W-1:0] m_axi_awburst,
+    output wire [`BMX_AXI_CACHE_W-1:0] m_axi_awcache,
+    output wire [ `BMX_AXI_PROT_W-1:0] m_axi_awprot,
+    output wire                        m_axi_awvalid,
+    input  wire                        m_axi_awready,
+    output wire [     `BMX_DATA_W-1:0] m_axi_wdata,
+    output wire [     `BMX_STRB_W-1:0] m_axi_wstrb,
+    output wire                        m_axi_wlast,
+    output wire                        m_axi_wvalid,
+    input  wire                        m_axi_wready,
+    input  wire [       `BMX_ID_W-1:0] m_axi_bid,
+    input  wire [     `BMX_RESP_W-1:0] m_axi_bresp,
+    input  wire                        m_axi_bvalid,
+    output wire                        m_axi_bready,
 
     output wire irq
 );
@@ -71,10 +71,10 @@ module bmx_top (
   wire [    `BMX_INDEX_W-1:0] job_index;
   wire                        done_valid;
   wire                        done_ready;
-  wire [                 7:0] done_code;
-  wire [                 1:0] done_resp;
+  wire [      `BMX_ERR_W-1:0] done_code;
+  wire [     `BMX_RESP_W-1:0] done_resp;
   wire                        rec_ok;
-  wire                        abort;
+  wire                        job_abort;
   wire                        seq_idle;
 
   // job context
@@ -95,20 +95,20 @@ module bmx_top (
   wire                        ld_valid;
   wire                        ld_ready;
   wire [      `BMX_JOB_W-1:0] ld_job;
-  wire [                 1:0] ld_kind;
+  wire [     `BMX_KIND_W-1:0] ld_kind;
   wire                        ld_half;
   wire [ `BMX_TILE_IDX_W-1:0] ld_tm0;
   wire [ `BMX_TILE_IDX_W-1:0] ld_tn0;
-  wire [                 4:0] ld_bm;
-  wire [                 4:0] ld_bn;
+  wire [    `BMX_BLOCK_W-1:0] ld_bm;
+  wire [    `BMX_BLOCK_W-1:0] ld_bn;
   wire [      `BMX_DIM_W-1:0] ld_k0;
-  wire [                 8:0] ld_kv;
-  wire [                 4:0] ld_pitch;
+  wire [       `BMX_KP_W-1:0] ld_kv;
+  wire [    `BMX_PITCH_W-1:0] ld_pitch;
   wire [    `BMX_BANK_AW-1:0] ld_base;
   wire                        ld_issued;
   wire                        ld_issued_half;
-  wire [                 1:0] ld_issued_kind;
-  wire [                10:0] ld_issued_count;
+  wire [     `BMX_KIND_W-1:0] ld_issued_kind;
+  wire [    `BMX_ISSUE_W-1:0] ld_issued_count;
 
   // stores
   wire                        st_valid;
@@ -116,7 +116,7 @@ module bmx_top (
   wire [      `BMX_JOB_W-1:0] st_job;
   wire [ `BMX_TILE_IDX_W-1:0] st_tm;
   wire [ `BMX_TILE_IDX_W-1:0] st_tn0;
-  wire [                 4:0] st_bn;
+  wire [    `BMX_BLOCK_W-1:0] st_bn;
   wire                        st_first;
   wire                        st_done;
   wire [      `BMX_JOB_W-1:0] st_done_job;
@@ -124,28 +124,28 @@ module bmx_top (
   wire                        seg_ready;
   wire [      `BMX_JOB_W-1:0] seg_job;
   wire [     `BMX_ADDR_W-1:0] seg_addr;
-  wire [                12:0] seg_bytes;
-  wire [                 4:0] seg_row;
+  wire [    `BMX_BYTES_W-1:0] seg_bytes;
+  wire [      `BMX_ROW_W-1:0] seg_row;
   wire                        seg_last;
   wire                        seg_vector;
   wire                        cin_free_valid;
-  wire [                 6:0] cin_free_words;
+  wire [`BMX_ROW_BEATS_W-1:0] cin_free_words;
   wire                        vec_idle;
 
   // read requests
   wire                        rq_valid;
   wire                        rq_ready;
   wire [     `BMX_ADDR_W-1:0] rq_addr;
-  wire [                12:0] rq_bytes;
+  wire [    `BMX_BYTES_W-1:0] rq_bytes;
   wire [      `BMX_JOB_W-1:0] rq_job;
   wire [     `BMX_DEST_W-1:0] rq_dest;
   wire [`BMX_DEST_ADDR_W-1:0] rq_dest_addr;
-  wire [                 4:0] rq_pitch;
-  wire [                 2:0] rq_wrap_bank;
+  wire [    `BMX_PITCH_W-1:0] rq_pitch;
+  wire [`BMX_HALF_BANK_W-1:0] rq_wrap_bank;
   wire                        dq_valid;
   wire                        dq_ready;
   wire [     `BMX_ADDR_W-1:0] dq_addr;
-  wire [                12:0] dq_bytes;
+  wire [    `BMX_BYTES_W-1:0] dq_bytes;
   wire [`BMX_DEST_ADDR_W-1:0] dq_dest_addr;
 
   // read data
@@ -161,13 +161,13 @@ module bmx_top (
   wire [     `BMX_DEST_W-1:0] rdone_dest;
   wire [`BMX_DEST_ADDR_W-1:0] rdone_addr;
   wire [      `BMX_JOB_W-1:0] rdone_job;
-  wire [                 1:0] rdone_resp;
+  wire [     `BMX_RESP_W-1:0] rdone_resp;
 
   // writes
   wire                        wq_valid;
   wire                        wq_ready;
   wire [     `BMX_ADDR_W-1:0] wq_addr;
-  wire [                 3:0] wq_len;
+  wire [`BMX_BURST_LEN_W-1:0] wq_len;
   wire [      `BMX_JOB_W-1:0] wq_job;
   wire                        wd_valid;
   wire                        wd_ready;
@@ -177,31 +177,31 @@ module bmx_top (
   wire [       `BMX_JOBS-1:0] wr_pending;
   wire                        wdone_valid;
   wire [      `BMX_JOB_W-1:0] wdone_job;
-  wire [                 1:0] wdone_resp;
+  wire [     `BMX_RESP_W-1:0] wdone_resp;
   wire                        rec_valid;
   wire                        rec_ready;
   wire [     `BMX_ADDR_W-1:0] rec_addr;
   wire [     `BMX_DATA_W-1:0] rec_data;
   wire                        rec_done_valid;
-  wire [                 1:0] rec_done_resp;
+  wire [     `BMX_RESP_W-1:0] rec_done_resp;
 
   // compute
   wire                        cmp_valid;
   wire                        cmp_ready;
   wire [      `BMX_JOB_W-1:0] cmp_job;
   wire                        cmp_half;
-  wire [                 3:0] cmp_ti;
-  wire [                 3:0] cmp_tj;
-  wire [                 3:0] cmp_groups;
-  wire [                 5:0] cmp_kv_last;
-  wire [                 5:0] cmp_mv;
-  wire [                 5:0] cmp_nv;
+  wire [     `BMX_TILE_W-1:0] cmp_ti;
+  wire [     `BMX_TILE_W-1:0] cmp_tj;
+  wire [   `BMX_GROUPS_W-1:0] cmp_groups;
+  wire [    `BMX_VALID_W-1:0] cmp_kv_last;
+  wire [    `BMX_VALID_W-1:0] cmp_mv;
+  wire [    `BMX_VALID_W-1:0] cmp_nv;
   wire [     `BMX_SLOT_W-1:0] cmp_slot;
   wire                        cmp_first;
   wire                        cmp_last;
   wire                        cmp_release;
-  wire [                 4:0] cmp_a_pitch;
-  wire [                 4:0] cmp_b_pitch;
+  wire [    `BMX_PITCH_W-1:0] cmp_a_pitch;
+  wire [    `BMX_PITCH_W-1:0] cmp_b_pitch;
   wire [    `BMX_BANK_AW-1:0] cmp_b_base;
   wire                        half_free;
   wire                        half_free_id;
@@ -223,23 +223,23 @@ module bmx_top (
   wire [     `BMX_SLOT_W-1:0] grp_slot;
   wire                        grp_first;
   wire                        grp_last;
-  wire [                 1:0] grp_fmt;
+  wire [  `BMX_GRP_FMT_W-1:0] grp_fmt;
   wire [          ROWS*8-1:0] grp_ascale;
-  wire [                 7:0] grp_bscale;
+  wire [    `BMX_SCALE_W-1:0] grp_bscale;
 
   // drain
   wire                        dr_valid;
   wire                        dr_ready;
   wire [      `BMX_JOB_W-1:0] dr_job;
   wire [     `BMX_SLOT_W-1:0] dr_slot0;
-  wire [                 4:0] dr_bn;
-  wire [                 5:0] dr_mv;
+  wire [    `BMX_BLOCK_W-1:0] dr_bn;
+  wire [    `BMX_VALID_W-1:0] dr_mv;
   wire                        dr_done;
   wire                        ep_valid;
   wire                        ep_ready;
   wire [      `BMX_JOB_W-1:0] ep_job;
-  wire [                 4:0] ep_row;
-  wire [                 5:0] ep_word;
+  wire [      `BMX_ROW_W-1:0] ep_row;
+  wire [     `BMX_ACC_AW-1:0] ep_word;
   wire                        ep_fp;
   wire [     `BMX_DATA_W-1:0] ep_data;
   wire                        ep_last;
@@ -293,7 +293,7 @@ module bmx_top (
       .done_code     (done_code),
       .done_resp     (done_resp),
       .rec_ok        (rec_ok),
-      .abort         (abort),
+      .job_abort     (job_abort),
       .seq_idle      (seq_idle),
       .axi_idle      (axi_idle)
   );
@@ -310,7 +310,7 @@ module bmx_top (
       .done_code      (done_code),
       .done_resp      (done_resp),
       .rec_ok         (rec_ok),
-      .abort          (abort),
+      .job_abort      (job_abort),
       .seq_idle       (seq_idle),
       .ctx_valid      (ctx_valid),
       .ctx_job        (ctx_job),

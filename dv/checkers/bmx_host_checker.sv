@@ -9,13 +9,13 @@ module bmx_host_checker (
     input logic                       s_axil_awready,
     input logic                       s_axil_wvalid,
     input logic                       s_axil_wready,
-    input logic [                1:0] s_axil_bresp,
+    input logic [    `BMX_RESP_W-1:0] s_axil_bresp,
     input logic                       s_axil_bvalid,
     input logic                       s_axil_bready,
     input logic                       s_axil_arvalid,
     input logic                       s_axil_arready,
     input logic [`BMX_REG_DATA_W-1:0] s_axil_rdata,
-    input logic [                1:0] s_axil_rresp,
+    input logic [    `BMX_RESP_W-1:0] s_axil_rresp,
     input logic                       s_axil_rvalid,
     input logic                       s_axil_rready,
     input logic                       irq,
@@ -24,7 +24,7 @@ module bmx_host_checker (
     input logic                        dq_valid,
     input logic                        dq_ready,
     input logic [     `BMX_ADDR_W-1:0] dq_addr,
-    input logic [                12:0] dq_bytes,
+    input logic [    `BMX_BYTES_W-1:0] dq_bytes,
     input logic [`BMX_DEST_ADDR_W-1:0] dq_dest_addr,
     input logic                        rdone_valid,
     input logic [     `BMX_DEST_W-1:0] rdone_dest,
@@ -43,21 +43,21 @@ module bmx_host_checker (
     input logic [`BMX_INDEX_W-1:0] job_index,
     input logic                    done_valid,
     input logic                    done_ready,
-    input logic                    abort,
+    input logic                    job_abort,
 
     // unit state
-    input logic                    busy,
-    input logic                    halted,
-    input logic [             7:0] halt_code,
-    input logic [`BMX_INDEX_W-1:0] ring_head,
-    input logic [`BMX_INDEX_W-1:0] ring_mask,
-    input logic [`BMX_INDEX_W-1:0] error_index,
-    input logic [            31:0] job_count,
-    input logic                    ring_reset,
-    input logic                    hand_enable,
-    input logic                    clear,
-    input logic [`BMX_INDEX_W-1:0] clear_index,
-    input logic                    reads_pending
+    input logic                       busy,
+    input logic                       halted,
+    input logic [     `BMX_ERR_W-1:0] halt_code,
+    input logic [   `BMX_INDEX_W-1:0] ring_head,
+    input logic [   `BMX_INDEX_W-1:0] ring_mask,
+    input logic [   `BMX_INDEX_W-1:0] error_index,
+    input logic [`BMX_REG_DATA_W-1:0] job_count,
+    input logic                       ring_reset,
+    input logic                       hand_enable,
+    input logic                       clear,
+    input logic [   `BMX_INDEX_W-1:0] clear_index,
+    input logic                       reads_pending
 );
 
   localparam INDEX_W = `BMX_INDEX_W;
@@ -193,7 +193,7 @@ module bmx_host_checker (
 
   // sequencer side
   a_abort_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |=> !abort);
+  assert property (@(posedge clk) disable iff (!rst_n) job_abort |=> !job_abort);
   a_done_quiet_halted :
   assert property (@(posedge clk) disable iff (!rst_n) halted |-> !(done_valid && done_ready));
 
@@ -213,7 +213,7 @@ module bmx_host_checker (
   c_resume :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(halted));
   c_abort :
-  cover property (@(posedge clk) disable iff (!rst_n) abort);
+  cover property (@(posedge clk) disable iff (!rst_n) job_abort);
   c_four_reads :
   cover property (@(posedge clk) disable iff (!rst_n) desc_reads_reg == 3'd4);
 

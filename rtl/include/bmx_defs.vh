@@ -7,6 +7,11 @@
 `define BMX_GROUP 32
 `define BMX_GSUM_W 54
 `define BMX_ACC_W 32
+`define BMX_CODE_W 8
+`define BMX_GRP_FMT_W 2
+`define BMX_SCALE_W 8
+`define BMX_MAG_W 7
+`define BMX_MAG_SHIFT_W 3
 
 // memory port
 `define BMX_ADDR_W 48
@@ -19,6 +24,15 @@
 `define BMX_WR_BURSTS 8
 `define BMX_MAX_BURST 16
 `define BMX_BEAT_BYTES 32
+`define BMX_BEAT_OFFSET_W 5
+`define BMX_BYTES_W 13
+`define BMX_REQ_BEATS_W 8
+`define BMX_BURST_LEN_W 4
+`define BMX_RESP_W 2
+`define BMX_AXI_SIZE_W 3
+`define BMX_AXI_BURST_W 2
+`define BMX_AXI_CACHE_W 4
+`define BMX_AXI_PROT_W 3
 `define BMX_AXI_SIZE_32B 3'd5
 `define BMX_AXI_BURST_INCR 2'b01
 `define BMX_RESP_OKAY 2'b00
@@ -29,11 +43,13 @@
 // register port
 `define BMX_REG_ADDR_W 12
 `define BMX_REG_DATA_W 32
+`define BMX_REG_STRB_W 4
 
 // jobs in flight inside the engine
 `define BMX_JOB_W 2
 `define BMX_JOBS 4
 `define BMX_INDEX_W 16
+`define BMX_ERR_W 8
 
 // scratchpad
 `define BMX_SPAD_BANKS 16
@@ -43,6 +59,10 @@
 `define BMX_A_BANK_OFFSET 3'd0
 `define BMX_B_BANK_OFFSET 3'd4
 `define BMX_KP_MAX 256
+`define BMX_HALF_BANK_W 3
+`define BMX_HALF_STATE_W 2
+`define BMX_SCALE_AW 8
+`define BMX_SCALE_WORD_W 7
 
 // accumulator
 `define BMX_SLOTS 16
@@ -50,19 +70,38 @@
 `define BMX_ACC_WORDS 64
 `define BMX_ACC_AW 6
 `define BMX_ACC_WORDS_PER_TILE_ROW 4
+`define BMX_PHASE_W 3
 
 // dimensions
 `define BMX_DIM_W 16
 `define BMX_TILE_IDX_W 11
 `define BMX_STRIDE_W 32
 
+// blocks, panels and tiles
+`define BMX_TILES_W 12
+`define BMX_BLOCK_W 5
+`define BMX_TILE_W 4
+`define BMX_KP_W 9
+`define BMX_GROUPS_W 4
+`define BMX_VALID_W 6
+`define BMX_ROW_W 5
+`define BMX_STEP_W 5
+`define BMX_PITCH_W 5
+`define BMX_ISSUE_W 11
+
+// epilogue staging buffer and c rows
+`define BMX_STAGE_AW 8
+`define BMX_ROW_BEATS_W 7
+
 // input formats (descriptor control bits 2:0)
+`define BMX_IN_FMT_W 3
 `define BMX_IN_INT8 3'd0
 `define BMX_IN_E4M3 3'd1
 `define BMX_IN_E5M2 3'd2
 `define BMX_IN_MXFP4 3'd3
 
 // output formats (descriptor control bits 6:4)
+`define BMX_OUT_FMT_W 3
 `define BMX_OUT_FP32 3'd0
 `define BMX_OUT_INT32 3'd1
 `define BMX_OUT_BF16 3'd2
@@ -165,6 +204,7 @@
 `define BMX_DEST_ADDR_W 12
 
 // load kinds from the sequencer
+`define BMX_KIND_W 2
 `define BMX_LD_A 2'd0
 `define BMX_LD_B 2'd1
 `define BMX_LD_SCALE_A 2'd2

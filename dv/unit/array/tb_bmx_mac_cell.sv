@@ -1,3 +1,5 @@
+`include "bmx_defs.vh"
+
 module tb_bmx_mac_cell;
   import bmx_array_model_pkg::*;
 
@@ -12,10 +14,10 @@ module tb_bmx_mac_cell;
   bit a_last_in = 0;
   bit [7:0] b_code_in = 0;
 
-  wire [7:0] a_code_out;
-  wire [1:0] a_fmt_out;
+  wire [`BMX_CODE_W-1:0] a_code_out;
+  wire [`BMX_GRP_FMT_W-1:0] a_fmt_out;
   wire a_last_out;
-  wire [7:0] b_code_out;
+  wire [`BMX_CODE_W-1:0] b_code_out;
   wire done;
   wire [LO_W-1:0] sum_lo;
   wire [SUM_W-LO_W-1:0] sum_hi;

@@ -119,7 +119,7 @@ package bmx_axi_tb_pkg;
 
     typedef struct {
       longint due;
-      logic [1:0] resp;
+      logic [`BMX_RESP_W-1:0] resp;
       longint unsigned addr;
     } b_entry_t;
 
@@ -394,7 +394,7 @@ package bmx_axi_tb_pkg;
       first = r.addr & ~64'd31;
       beats = (int'(r.addr & 31) + r.bytes + 31) / 32;
       for (int i = 0; i < beats; i++) begin
-        logic [1:0] resp;
+        logic [`BMX_RESP_W-1:0] resp;
         resp = beat_resp(first + 32 * longint'(i), cfg.read_err_permille);
         if (is_error(resp)) begin
           r.expect_resp = resp;

@@ -75,7 +75,9 @@ make lint elab test mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the full design and on the
-array at 4 × 4. `make elab` reads the whole design into Yosys and checks it
+array at 4 × 4, and fails when a file in `rtl/` or `dv/checkers/` differs from
+the output of `verible-verilog-format` with the flags in the Makefile
+(`make format` rewrites them). `make elab` reads the whole design into Yosys and checks it
 for latches, combinational loops, undriven and multiply driven nets.
 `make test` runs the unit testbenches of the AXI master, the MAC array and the
 row accumulate units, then the top-level regression, with random initial
