@@ -116,7 +116,7 @@ module bmx_seq (
   localparam COUNT_W = JOB_W + 1;
   localparam STORES_W = 6;
   localparam QUIET_W = 3;
-  localparam [QUIET_W-1:0] QUIET_CYCLES = 3'd4;
+  localparam [QUIET_W-1:0] QUIET_CYCLES = 3'd5;
 
   // sequencer state
   reg  [                  1:0] state_reg;
@@ -255,8 +255,6 @@ module bmx_seq (
   // done
   wire done_fire = done_valid_reg && done_ready;
   wire done_good = done_fire && (state_reg != SEQ_REPORT);
-  wire head_finished = tag_valid_reg[head_reg] && finished_reg[head_reg] && !poison_reg[head_reg]
-                       && !wr_pending[head_reg];
 
   // C gate and fence: the head job once every good record is back
   wire gate_open = (records_reg == 2'd0);
@@ -265,6 +263,11 @@ module bmx_seq (
   wire rdone_error = rdone_valid && rdone_resp[1] && (rdone_dest != `BMX_DEST_DESC)
                      && tag_valid_reg[rdone_job];
   wire wdone_error = wdone_valid && wdone_resp[1] && tag_valid_reg[wdone_job];
+
+  // an error response in the cycle that clears wr_pending must not let the job
+  // finish, because its poison only rises in the next cycle
+  wire head_finished = tag_valid_reg[head_reg] && finished_reg[head_reg] && !poison_reg[head_reg]
+                       && !wr_pending[head_reg] && !(wdone_error && (wdone_job == head_reg));
   reg [7:0] rdone_code;
 
   always @(*) begin
@@ -287,6 +290,16 @@ module bmx_seq (
 
   // quiet: nothing offered and every unit idle
   wire units_idle = agen_idle && axi_idle && spad_idle && racc_idle && epi_idle;
+  reg units_idle_reg;
+
+  // registered so that no idle input reaches seq_idle in the same cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      units_idle_reg <= 1'b1;
+    end else begin
+      units_idle_reg <= units_idle;
+    end
+  end
   wire outputs_quiet = !ld_valid && !cmp_valid && !dr_valid && !st_valid && !done_valid_reg;
   wire all_poisoned = ((tag_valid_reg & ~poison_reg) == {JOBS{1'b0}});
 
@@ -526,7 +539,7 @@ module bmx_seq (
       SEQ_DRAIN: begin
         // earlier jobs finish first, then every unit must stay idle for a few
         // cycles so that a command taken in the last cycle shows as busy
-        if (all_poisoned && !shape_busy && outputs_quiet && units_idle) begin
+        if (all_poisoned && !shape_busy && outputs_quiet && units_idle_reg) begin
           quiet_next = (quiet_reg == QUIET_CYCLES) ? quiet_reg : quiet_reg + 1'b1;
         end
         if (quiet_reg == QUIET_CYCLES) begin
@@ -763,7 +776,7 @@ module bmx_seq (
   assign done_valid = done_valid_reg;
   assign done_code = done_code_reg;
   assign done_resp = done_resp_reg;
-  assign seq_idle   = running && (count_reg == {COUNT_W{1'b0}}) && !shape_busy && outputs_quiet && units_idle;
+  assign seq_idle   = running && (count_reg == {COUNT_W{1'b0}}) && !shape_busy && outputs_quiet && units_idle_reg;
 
   assign ctx_valid = ctx_valid_reg;
   assign ctx_job = ctx_job_reg;
