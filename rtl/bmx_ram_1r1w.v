@@ -60,6 +60,44 @@ module bmx_ram_1r1w #(
             .raddr_in (rd_addr),
             .rdata_out(macro_rd_data[slice*SLICE_W+:SLICE_W])
         );
+      end else if (WORDS == 256) begin : g_256x64
+        // two macros deep, the upper address bit selects the writer and,
+        // registered with the read, the output
+        wire [SLICE_W-1:0] low_rd_data;
+        wire [SLICE_W-1:0] high_rd_data;
+        reg                rd_high_reg;
+
+        fakeregfile_128x64 u_low (
+            .wclk     (clk),
+            .wen_in   (wr_en && !wr_addr[ADDR_W-1]),
+            .waddr_in (wr_addr[ADDR_W-2:0]),
+            .wdata_in (macro_wr_data[slice*SLICE_W+:SLICE_W]),
+            .wmask_in ({SLICE_W{1'b1}}),
+            .rclk     (clk),
+            .ren_in   (rd_en),
+            .raddr_in (rd_addr[ADDR_W-2:0]),
+            .rdata_out(low_rd_data)
+        );
+
+        fakeregfile_128x64 u_high (
+            .wclk     (clk),
+            .wen_in   (wr_en && wr_addr[ADDR_W-1]),
+            .waddr_in (wr_addr[ADDR_W-2:0]),
+            .wdata_in (macro_wr_data[slice*SLICE_W+:SLICE_W]),
+            .wmask_in ({SLICE_W{1'b1}}),
+            .rclk     (clk),
+            .ren_in   (rd_en),
+            .raddr_in (rd_addr[ADDR_W-2:0]),
+            .rdata_out(high_rd_data)
+        );
+
+        always @(posedge clk) begin
+          if (rd_en) begin
+            rd_high_reg <= rd_addr[ADDR_W-1];
+          end
+        end
+
+        assign macro_rd_data[slice*SLICE_W+:SLICE_W] = rd_high_reg ? high_rd_data : low_rd_data;
       end else begin : g_flops
         reg [SLICE_W-1:0] mem[0:WORDS-1];
         reg [SLICE_W-1:0] rd_data_reg;
