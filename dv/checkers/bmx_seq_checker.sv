@@ -14,6 +14,7 @@ module bmx_seq_checker (
     input logic [`BMX_RESP_W-1:0] done_resp,
     input logic                   seq_idle,
     input logic                   aborting,
+    input logic                   job_abort,
     input logic                   ctx_valid,
     input logic [  `BMX_JOBS-1:0] poison,
     input logic                   flush,
@@ -132,7 +133,11 @@ module bmx_seq_checker (
 
   // handshakes hold their payload
   a_job_hold :
-  assert property (job_valid && !job_ready |=> job_valid && $stable(job_desc));
+  // the host may withdraw an offer while an error done is offered or an abort
+  // is under way
+  assert property (job_valid && !job_ready |=> (job_valid && $stable(
+      job_desc
+  )) || (done_valid && (done_code != `BMX_ERR_NONE)) || job_abort || aborting);
   a_ld_hold :
   assert property (ld_valid && !ld_ready |=> ld_valid && $stable(
       {ld_job, ld_kind, ld_half, ld_tm0, ld_tn0, ld_bm, ld_bn, ld_k0, ld_kv, ld_pitch, ld_base}
@@ -302,6 +307,7 @@ bind bmx_seq bmx_seq_checker u_seq_checker (
     .done_resp       (done_resp),
     .seq_idle        (seq_idle),
     .aborting        (abort_reg),
+    .job_abort       (job_abort),
     .ctx_valid       (ctx_valid),
     .poison          (poison),
     .flush           (flush),
