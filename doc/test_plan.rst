@@ -250,6 +250,81 @@ Tests
        reads. The resume is taken and the discarded jobs run without a
        second one.
 
+Directed tests of errors, full queues, reset and formats
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests drive one case each from the interface specification and check
+what it states at the ports. The occupancy checks count bursts in the
+memory model from the AR, AW, R and B handshakes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario and checks
+   * - ``vector_read_error_slverr``, ``vector_read_error_decerr``
+     - SLVERR or DECERR on the bias of column 200 of a 256×256×64 job with
+       column scale and bias, which is read for its second block after the
+       first block's C has been written (checked from the burst log). The
+       job gets code 0x13 and ``ERROR_INFO`` names the response. The two jobs
+       behind it are discarded and run after the resume, then three more
+       jobs with C input, scale, bias and ReLU run. Every later job writes
+       its C exactly once and no byte outside C and the completion ring is
+       written.
+   * - ``c_input_read_error_slverr``, ``c_input_read_error_decerr``
+     - As above with the error on the C input of row 200 of a 256×256×64
+       job with C input (code 0x14)
+   * - ``write_buffer_full``
+     - ``AWREADY`` held low for 3,000 cycles from the first C burst, with
+       300-cycle write responses, under three jobs with many C bursts. No
+       address is taken during the hold, ``wvalid`` stays high inside a
+       burst, and afterwards exactly 8 write bursts are in flight at the
+       peak, never more.
+   * - ``c_input_ring_full``
+     - C input of 2 KiB and 1 KiB row segments whose reads take 400 extra
+       cycles. The C-input beats in flight, summed from the read log, stay
+       within the 256-beat ring and reach at least 128.
+   * - ``read_contexts_full``
+     - A 256×256×256 job under 600-cycle reads with eight jobs behind it.
+       64 read bursts are in flight at the peak with four on each of the 16
+       IDs, and between five and eight descriptors are read before the first
+       record.
+   * - ``reset_first_cycle``
+     - A register write and a register read of one offset held valid
+       through the last reset cycles and into the first cycle after reset,
+       three times with jobs in flight before the reset and the memory
+       model's readies high through it. Neither port completes a handshake
+       while ``rst_n`` is low, ``rready`` is high in the cycle after the
+       edge that ends reset, both accesses complete with OKAY, and the read
+       returns the value before the write when both are taken in one cycle.
+       A clean queue follows.
+   * - ``format_transpose``
+     - INT8, E4M3, E5M2 and MXFP4, each with natural and transposed A and
+       B, with partial groups
+   * - ``bank_stride_formats``
+     - For each input format, transposed A and B whose row stride is a
+       multiple of 256 bytes (natural 256-byte rows, and strides of 512 and
+       768 bytes), which a flat placement would put in one bank
+   * - ``mxfp4_1x16``
+     - MXFP4 with M = 32, N = 512, K = 1,024 and B transposed, the 1 × 16
+       block with Kp = 192
+   * - ``k_split``
+     - For each input format, K split at a group boundary into two jobs,
+       the second with C input on the first one's C, and the same product
+       as one job. The split C equals the single job's C exactly for INT8
+       and within the sum of the two jobs' rounding bounds for the float
+       formats. The C gate is checked from the burst log.
+   * - ``epilogue_narrow_c``
+     - FP32, BF16 and E4M3 output at N of 1, 31 and 33, with and without C
+       input and column scale, at C bases 1 to 31 bytes past a beat and odd
+       C strides. Every byte of the beats around C keeps its value.
+   * - ``epilogue_values``
+     - E5M2 input with each step of the epilogue, column scale alone and
+       bias alone for every input format, and for every input and output
+       format column vectors and C inputs that give signed zeros, rounding
+       ties of every output format, saturation, overflow to infinity, NaN
+       and infinite inputs and subnormal values, with and without ReLU
+
 Cover points
 ------------
 
@@ -263,7 +338,7 @@ Cover points
    * - Two words of one short row completed by one beat
      - ``int8_odd_strides``
    * - A transposed stride that maps every row to one bank without skew
-     - ``int8_transposed``
+     - ``int8_transposed``, ``bank_stride_formats``
    * - Read data of different IDs interleaved beat by beat, and 64 reads
        outstanding
      - every test (the memory model reorders by default)
@@ -276,7 +351,9 @@ Cover points
    * - Each validation code, each AXI error source and each response type
      - ``malformed``, ``axi_read_error``, ``axi_write_error``,
        ``descriptor_read_error``, ``scale_read_error``,
-       ``record_write_error``
+       ``record_write_error``, ``vector_read_error_slverr``,
+       ``vector_read_error_decerr``, ``c_input_read_error_slverr``,
+       ``c_input_read_error_decerr``
    * - E5M2 infinity, E4M3 NaN and an E8M0 NaN scale
      - ``fp8_e5m2``, ``fp8_e4m3``, ``mxfp4``
    * - Reset with reads, writes and records in flight
@@ -291,7 +368,12 @@ Cover points
      - ``int8_thin``, ``mxfp4_thin``
    * - Read-after-write through a fence and write-after-write through the
        C gate
-     - ``chain``
+     - ``chain``, ``k_split``
+   * - 64 reads in flight on 16 IDs, 8 writes in flight, ``AWREADY`` held
+       low and a full C-input ring
+     - ``read_contexts_full``, ``write_buffer_full``, ``c_input_ring_full``
+   * - A register access in the first cycle after reset
+     - ``reset_traffic``, ``reset_first_cycle``
 
 The cover points are reached by construction and are not yet collected as
 coverage data.

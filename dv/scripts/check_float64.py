@@ -144,6 +144,13 @@ def group_sums(job, a, b, a_codes, b_codes, regions):
     return sums, magnitudes, nan, pos_inf, neg_inf, truncation
 
 
+def fp32_overflow(value, error):
+    """Each FP32 step of the epilogue overflows to infinity."""
+    with np.errstate(invalid="ignore"):
+        over = np.isfinite(value) & (np.abs(value) - error >= FP32_OVERFLOW)
+    return np.where(over, np.copysign(np.inf, value), value)
+
+
 def check_job(path):
     words, regions = load(path)
     if "COUT" not in regions:
@@ -192,10 +199,12 @@ def check_job(path):
         scale = regions["CS"].view(np.float32).astype(np.float64)[column][None, :]
         value = value * scale
         error = error * np.abs(scale) + (np.abs(value) + error) * U + 2.0**-149
+        value = fp32_overflow(value, error)
     if job["bias"]:
         bias = regions["BIAS"].view(np.float32).astype(np.float64)[column][None, :]
         value = value + bias
         error = error + (np.abs(value) + error) * U + 2.0**-149
+        value = fp32_overflow(value, error)
     if job["c_input"]:
         c_in = c_values(read_c(regions["CIN"], job), out)
         if is_float:
@@ -203,6 +212,7 @@ def check_job(path):
                 error = error + np.abs(c_in) * U
             value = value + c_in
             error = error + (np.abs(value) + error) * U + 2.0**-149
+            value = fp32_overflow(value, error)
         else:
             value = np.clip(value + c_in, -2.0**31, 2.0**31 - 1)
     if job["relu"]:

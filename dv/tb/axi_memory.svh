@@ -21,6 +21,7 @@ class axi_memory;
   int bvalid_stall_percent = 0;
   bit reorder = 1;
   bit check_wvalid_gaps = 1;
+  bit hold_awready = 0;
 
   // error injection
   typedef struct {
@@ -41,6 +42,14 @@ class axi_memory;
     bit used;
   } delay_range_t;
   delay_range_t delay_ranges[$];
+
+  // extra read latency by address, on every burst that touches the range
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;
+    int cycles;
+  } slow_range_t;
+  slow_range_t slow_ranges[$];
 
   // transaction logs
   typedef struct {
@@ -135,6 +144,20 @@ class axi_memory;
         return delay_ranges[i].cycles;
       end
     end
+    return 0;
+  endfunction
+
+  function void add_slow(longint unsigned low, longint unsigned high, int cycles);
+    slow_range_t range;
+    range.low = low;
+    range.high = high;
+    range.cycles = cycles;
+    slow_ranges.push_back(range);
+  endfunction
+
+  function int slow_delay(longint unsigned low, longint unsigned high);
+    foreach (slow_ranges[i])
+    if (low <= slow_ranges[i].high && high >= slow_ranges[i].low) return slow_ranges[i].cycles;
     return 0;
   endfunction
 
@@ -244,7 +267,8 @@ class axi_memory;
       burst.sent = 0;
       burst.ready_cycle = sys.cycle + read_latency +
           (read_jitter > 0 ? $urandom_range(read_jitter) : 0) +
-          extra_delay(vif.araddr, vif.araddr + 32 * (vif.arlen + 1) - 1, 0);
+          extra_delay(vif.araddr, vif.araddr + 32 * (vif.arlen + 1) - 1, 0) +
+          slow_delay(vif.araddr, vif.araddr + 32 * (vif.arlen + 1) - 1);
       if (read_queue[vif.arid].size() > 0 &&
           burst.ready_cycle < read_queue[vif.arid][$].ready_cycle)
         burst.ready_cycle = read_queue[vif.arid][$].ready_cycle;
@@ -394,7 +418,7 @@ class axi_memory;
 
   function void drive();
     vif.arready <= !chance(arready_stall_percent);
-    vif.awready <= !chance(awready_stall_percent);
+    vif.awready <= !hold_awready && !chance(awready_stall_percent);
     vif.wready  <= !chance(wready_stall_percent);
 
     // read data, one beat of any ready ID per cycle

@@ -72,6 +72,13 @@ package bmx_tb_pkg;
   `include "test_chain.svh"
   `include "test_queue.svh"
   `include "test_early_resume.svh"
+  `include "test_epilogue_error.svh"
+  `include "test_full_queues.svh"
+  `include "test_reset_first_cycle.svh"
+  `include "test_formats.svh"
+  `include "test_k_split.svh"
+  `include "test_epilogue_values.svh"
+  `include "test_job_file.svh"
   `include "test_select.svh"
 
 endpackage

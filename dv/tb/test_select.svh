@@ -191,6 +191,66 @@ class test_select;
         t = new(e, name);
         return t;
       end
+      "vector_read_error_slverr": begin
+        test_epilogue_error t;
+        t = new(e, name, 0, 2'b10);
+        return t;
+      end
+      "vector_read_error_decerr": begin
+        test_epilogue_error t;
+        t = new(e, name, 0, 2'b11);
+        return t;
+      end
+      "c_input_read_error_slverr": begin
+        test_epilogue_error t;
+        t = new(e, name, 1, 2'b10);
+        return t;
+      end
+      "c_input_read_error_decerr": begin
+        test_epilogue_error t;
+        t = new(e, name, 1, 2'b11);
+        return t;
+      end
+      "write_buffer_full": begin
+        test_full_queues t;
+        t = new(e, name, 0);
+        return t;
+      end
+      "c_input_ring_full": begin
+        test_full_queues t;
+        t = new(e, name, 1);
+        return t;
+      end
+      "read_contexts_full": begin
+        test_full_queues t;
+        t = new(e, name, 2);
+        return t;
+      end
+      "reset_first_cycle": begin
+        test_reset_first_cycle t;
+        t = new(e, name);
+        return t;
+      end
+      "format_transpose", "bank_stride_formats", "mxfp4_1x16": begin
+        test_formats t;
+        t = new(e, name, name);
+        return t;
+      end
+      "k_split": begin
+        test_k_split t;
+        t = new(e, name);
+        return t;
+      end
+      "epilogue_values", "epilogue_narrow_c": begin
+        test_epilogue_values t;
+        t = new(e, name, name);
+        return t;
+      end
+      "job_file": begin
+        test_job_file t;
+        t = new(e, name);
+        return t;
+      end
       default: return null;
     endcase
   endfunction
