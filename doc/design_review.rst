@@ -24,9 +24,9 @@ to 14 come from a second review of the plan. A test named here runs in
      - high
      - The Kp table counts words per bank, ceil(rows/8) × ceil(row bytes/32)
        for each operand, at most 256 in all. MXFP4 Kp is a multiple of 64.
-     - ``int8_thin`` (480 × 32 and 32 × 480) and ``mxfp4_thin``. The
-       scratchpad checker asserts that every address stays inside its panel.
-       The MXFP4 1 × 16 shape of the finding is not yet a top-level test.
+     - ``int8_thin`` (480 × 32 and 32 × 480), ``mxfp4_thin`` and
+       ``mxfp4_1x16`` (the shape of the finding). The scratchpad checker
+       asserts that every address stays inside its panel.
    * - 2
      - A beat can complete two words of one short unaligned row, and both
        belong to one single-port bank (INT8 natural A with K = 33 and a stride

@@ -324,6 +324,11 @@ memory model from the AR, AW, R and B handshakes.
        format column vectors and C inputs that give signed zeros, rounding
        ties of every output format, saturation, overflow to infinity, NaN
        and infinite inputs and subnormal values, with and without ReLU
+   * - ``job_file``
+     - Replays the jobs, memory latencies and read errors written one a
+       line in the file given with ``+JOB_FILE``, in doorbells as the file
+       marks them. No list runs it. It reproduces a failing case in a few
+       lines without a rebuild.
 
 Cover points
 ------------

@@ -31,10 +31,33 @@ class test_job_file extends test_base;
       string region;
       int values[14];
       int count;
-      count = $sscanf(line, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d", word, values[0],
-                      values[1], values[2], values[3], values[4], values[5], values[6], values[7],
-                      values[8], values[9], values[10], values[11], values[12], values[13]);
-      if (count <= 0 || word.substr(0, 0) == "#") continue;
+      // a line that ends before every conversion is done scans as -1
+      if ($sscanf(line, "%s", word) != 1 || word.substr(0, 0) == "#") continue;
+      count = 0;
+      case (word)
+        "job": begin
+          count = $sscanf(line, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d", word, values[0],
+                          values[1], values[2], values[3], values[4], values[5], values[6],
+                          values[7], values[8], values[9], values[10], values[11], values[12],
+                          values[13]);
+          if (count != 15) begin
+            values[11] = 0;
+            values[12] = 0;
+            values[13] = 0;
+            count = $sscanf(line, "%s %d %d %d %d %d %d %d %d %d %d %d", word, values[0], values[1],
+                            values[2], values[3], values[4], values[5], values[6], values[7],
+                            values[8], values[9], values[10]);
+          end
+        end
+        "memory": count = $sscanf(line, "%s %d %d %d", word, values[0], values[1], values[2]);
+        "error": count = 5;
+        "doorbell": count = 1;
+        default: ;
+      endcase
+      if (count <= 0) begin
+        tb_error($sformatf("cannot read line of %s: %s", path, line));
+        continue;
+      end
       case (word)
         "job": begin
           last = e.builder.create(values[0], values[1], values[2], 3'(values[3]), 3'(values[4]));
@@ -44,11 +67,9 @@ class test_job_file extends test_base;
           last.c_input = values[8];
           last.column_scale = values[9];
           last.bias = values[10];
-          if (count > 12) begin
-            last.a_stride = values[11];
-            last.b_stride = values[12];
-            last.c_stride = values[13];
-          end
+          last.a_stride = values[11];
+          last.b_stride = values[12];
+          last.c_stride = values[13];
           e.builder.place(last);
           jobs.push_back(last);
         end

@@ -48,6 +48,39 @@ class test_k_split extends test_base;
     foreach (saved[addr]) e.image.set(addr, saved[addr]);
   endfunction
 
+  // the second half reads C only after the first half's record has its
+  // response; the scoreboard's own order check would count the first
+  // half's writes to the shared C as the second half's
+  function void check_gate(job first, job second);
+    longint record_done;
+    longint unsigned record;
+    longint unsigned low;
+    longint unsigned high;
+    int unsigned reads;
+    record = e.comp_base + 32 * longint'(first.ring_index);
+    record_done = -1;
+    foreach (e.memory.write_log[i])
+    if (e.memory.write_log[i].addr == record && e.memory.write_log[i].accept_cycle >= first.submit_cycle)
+      record_done = e.memory.write_log[i].done_cycle;
+    low = first.c_base & ~64'd31;
+    high = first.c_address(first.m - 1, first.n - 1) + first.out_bytes() - 1;
+    reads = 0;
+    foreach (e.memory.read_log[i]) begin
+      if (e.memory.read_log[i].accept_cycle < second.submit_cycle) continue;
+      if (e.memory.read_log[i].addr > high ||
+          e.memory.read_log[i].addr + 32 * e.memory.read_log[i].beats <= low)
+        continue;
+      reads++;
+      if (record_done < 0 || e.memory.read_log[i].accept_cycle <= record_done)
+        tb_error($sformatf(
+                 "second half read C at cycle %0d, before the first half's record response at %0d",
+                 e.memory.read_log[i].accept_cycle,
+                 record_done
+                 ));
+    end
+    if (reads == 0) tb_error("no C input read of the second half seen");
+  endfunction
+
   // exact value of one operand element
   function real element(job j, bit is_b, int unsigned row, int unsigned column);
     longint mantissa;
@@ -139,11 +172,13 @@ class test_k_split extends test_base;
       second.c_base = first.c_base;
       second.c_stride = first.c_stride;
       second.c_input = 1;
+      second.follows_record = 0;
       first.check_result = 0;
       queue_chain(first, second);
       e.queue_job(whole);
       e.ring_doorbell();
       e.wait_done();
+      check_gate(first, second);
       compare(whole, second);
     end
   endtask

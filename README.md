@@ -138,8 +138,6 @@ RING_TAIL write.
 - The sequencer pipeline model checks safety at two jobs. Progress is checked
   only in the message model, and at two jobs the fenced second job keeps the
   C gate from being exercised in the pipeline model.
-- The MXFP4 1 × 16 block (M = 32, N = 512, B transposed) of the first design
-  review finding has no top-level test. The 1 × 15 block with Kp = 256 has.
 - A job with column scale or bias waits at every block boundary until the
   previous block has left the epilogue, because there is one vector buffer.
 - Jobs with short K stall on tile slots: the C gate holds a job's drains
