@@ -65,8 +65,9 @@ Running
 -------
 
 ``dv/scripts/run_tests.sh BUILD_DIR [LIST] [JOBS]`` builds the testbench once
-with ``--binary --timing --assert`` and runs every line of the list (a test name
-and a seed). Each test runs from random initial state
+with ``--binary --timing --assert`` and runs every line of the list (a test name,
+a seed and optional plusargs, whose paths under ``dv/`` are taken from the
+repository root). Each test runs from random initial state
 (``+verilator+rand+reset+2``) and dumps its jobs for the float64 check, which
 must also pass. The last line of the output is ``N passed, N failed``, and
 the script exits non-zero on any failure. ``RTL_FILES`` overrides the design
@@ -276,10 +277,10 @@ memory model from the AR, AW, R and B handshakes.
        job with C input (code 0x14)
    * - ``write_buffer_full``
      - ``AWREADY`` held low for 3,000 cycles from the first C burst, with
-       300-cycle write responses, under three jobs with many C bursts. No
-       address is taken during the hold, ``wvalid`` stays high inside a
-       burst, and afterwards exactly 8 write bursts are in flight at the
-       peak, never more.
+       300-cycle write responses, under three jobs with many C bursts. At
+       most the address offered as the hold begins is taken during the hold,
+       ``wvalid`` stays high inside a burst, and afterwards exactly 8 write
+       bursts are in flight at the peak, never more.
    * - ``c_input_ring_full``
      - C input of 2 KiB and 1 KiB row segments whose reads take 400 extra
        cycles. The C-input beats in flight, summed from the read log, stay
@@ -327,8 +328,9 @@ memory model from the AR, AW, R and B handshakes.
    * - ``job_file``
      - Replays the jobs, memory latencies and read errors written one a
        line in the file given with ``+JOB_FILE``, in doorbells as the file
-       marks them. No list runs it. It reproduces a failing case in a few
-       lines without a rebuild.
+       marks them, so that a failing case can be kept in a few lines. The
+       known-issues list runs the case files ``c_input_then_load.jobs`` and
+       ``vector_two_blocks.jobs`` with it.
 
 Cover points
 ------------

@@ -35,15 +35,18 @@ fi
 
 passed=0
 failed=0
-while read -r name seed _; do
+# words after the seed are plusargs, with paths under dv/ taken from the
+# repository root
+while read -r name seed extra; do
   case "$name" in '' | '#'*) continue ;; esac
+  plusargs=$(echo "$extra" | sed "s|=dv/|=$root/dv/|g")
   run="$build/$name.$seed"
   rm -rf "$run"
   mkdir -p "$run/dump"
   start=$(date +%s)
   status=FAIL
   if timeout "${TEST_TIMEOUT:-3600}" "$build/obj/Vtb_top" +TEST="$name" +SEED="$seed" \
-    +DUMP="$run/dump" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$run/log" 2>&1 &&
+    +DUMP="$run/dump" +verilator+rand+reset+2 +verilator+seed+"$seed" $plusargs >"$run/log" 2>&1 &&
     grep -q '^TEST PASSED' "$run/log" &&
     python3 "$root/dv/scripts/check_float64.py" "$run/dump" >>"$run/log" 2>&1; then
     status=PASS

@@ -138,6 +138,18 @@ RING_TAIL write.
 - The sequencer pipeline model checks safety at two jobs. Progress is checked
   only in the message model, and at two jobs the fenced second job keeps the
   C gate from being exercised in the pipeline model.
+- A job with column scale or bias and more than one block trips the address
+  generator's `a_vector_before_rows` assertion, for example INT8
+  128 × 256 × 32 with column scale (`vector_two_blocks.jobs`). A job with C
+  input followed by a job whose loads start while its C input is read trips
+  the request stability assertion `a_rq_stable` of the address generator
+  and the AXI master (`c_input_then_load.jobs`). Both case files are in
+  dv/tests/cases/. The directed tests `vector_read_error_slverr`,
+  `vector_read_error_decerr`, `c_input_read_error_slverr`,
+  `c_input_read_error_decerr` and `k_split` stop on these assertions before
+  their own checks. Run with assertions reported but not fatal
+  (`+verilator+error+limit+100000`), every C element, record and write count
+  of these tests and cases is correct.
 - A job with column scale or bias waits at every block boundary until the
   previous block has left the epilogue, because there is one vector buffer.
 - Jobs with short K stall on tile slots: the C gate holds a job's drains
