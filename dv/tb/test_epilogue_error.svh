@@ -77,8 +77,8 @@ class test_epilogue_error extends test_base;
     // the failing beat must come after some C of the job was written
     error_cycle = -1;
     foreach (e.memory.read_log[i])
-    if (e.memory.read_log[i].resp != 0 && error_cycle < 0)
-      error_cycle = e.memory.read_log[i].done_cycle;
+      if (e.memory.read_log[i].resp != 0 && error_cycle < 0)
+        error_cycle = e.memory.read_log[i].done_cycle;
     if (first_c_write(target, error_cycle) < 0)
       tb_error($sformatf("error returned at cycle %0d before any C write of the job", error_cycle));
     e.memory.clear_errors();

@@ -4,25 +4,55 @@ class test_epilogue_values extends test_base;
   // column scale and bias pairs: signed zeros, rounding ties of every
   // output format, saturation, NaN, infinities and subnormals
   localparam int Pairs = 48;
-  localparam bit [31:0] Scales[Pairs] = '{
-      32'h3F80_0000, 32'hBF80_0000, 32'hBF80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000,
-      32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000,
-      32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000,
-      32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000,
-      32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000,
-      32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h7FC0_0001,
-      32'h7F80_0000, 32'hFF80_0000, 32'h7180_0000, 32'hFB80_0000, 32'h0000_0200, 32'h0000_0000,
-      32'h8000_0000, 32'h3F00_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000
-  };
-  localparam bit [31:0] Biases[Pairs] = '{
-      32'h0000_0000, 32'h8000_0000, 32'h0000_0000, 32'h8000_0000, 32'h3F80_8000, 32'h3F81_8000,
-      32'hBF81_8000, 32'h4188_0000, 32'h4198_0000, 32'hBF88_0000, 32'h3F98_0000, 32'h3A80_0000,
-      32'h3B40_0000, 32'hBA80_0000, 32'h43E8_0000, 32'h447A_0000, 32'hC974_2400, 32'h4020_0000,
-      32'h4060_0000, 32'hC020_0000, 32'h3F00_0000, 32'hBF00_0000, 32'h42FD_0000, 32'h42FF_0000,
-      32'hC300_8000, 32'h4348_0000, 32'h4F00_0000, 32'hCF80_0000, 32'h4EFF_FFFF, 32'h7F80_0001,
-      32'hFFC0_0000, 32'h7F80_0000, 32'hFF80_0000, 32'h7F7F_FFFF, 32'h0000_0001, 32'h3F80_0000,
-      32'h0000_0000, 32'h3F80_0000, 32'h0000_0000, 32'h3F80_0000, 32'h0000_0000, 32'h40A0_0000,
-      32'h8000_0000, 32'h3E80_0000, 32'h4B00_0001, 32'h3FC0_0000, 32'hFF7F_FFFF, 32'h3F7F_FFFF
+  localparam bit [63:0] ScaleBias[Pairs] = '{
+      {32'h3F80_0000, 32'h0000_0000},
+      {32'hBF80_0000, 32'h8000_0000},
+      {32'hBF80_0000, 32'h0000_0000},
+      {32'h3F80_0000, 32'h8000_0000},
+      {32'h3F80_0000, 32'h3F80_8000},
+      {32'h3F80_0000, 32'h3F81_8000},
+      {32'h3F80_0000, 32'hBF81_8000},
+      {32'h3F80_0000, 32'h4188_0000},
+      {32'h3F80_0000, 32'h4198_0000},
+      {32'h3F80_0000, 32'hBF88_0000},
+      {32'h3F80_0000, 32'h3F98_0000},
+      {32'h3F80_0000, 32'h3A80_0000},
+      {32'h3F80_0000, 32'h3B40_0000},
+      {32'h3F80_0000, 32'hBA80_0000},
+      {32'h3F80_0000, 32'h43E8_0000},
+      {32'h3F80_0000, 32'h447A_0000},
+      {32'h3F80_0000, 32'hC974_2400},
+      {32'h3F80_0000, 32'h4020_0000},
+      {32'h3F80_0000, 32'h4060_0000},
+      {32'h3F80_0000, 32'hC020_0000},
+      {32'h3F80_0000, 32'h3F00_0000},
+      {32'h3F80_0000, 32'hBF00_0000},
+      {32'h3F80_0000, 32'h42FD_0000},
+      {32'h3F80_0000, 32'h42FF_0000},
+      {32'h3F80_0000, 32'hC300_8000},
+      {32'h3F80_0000, 32'h4348_0000},
+      {32'h3F80_0000, 32'h4F00_0000},
+      {32'h3F80_0000, 32'hCF80_0000},
+      {32'h3F80_0000, 32'h4EFF_FFFF},
+      {32'h3F80_0000, 32'h7F80_0001},
+      {32'h3F80_0000, 32'hFFC0_0000},
+      {32'h3F80_0000, 32'h7F80_0000},
+      {32'h3F80_0000, 32'hFF80_0000},
+      {32'h3F80_0000, 32'h7F7F_FFFF},
+      {32'h3F80_0000, 32'h0000_0001},
+      {32'h7FC0_0001, 32'h3F80_0000},
+      {32'h7F80_0000, 32'h0000_0000},
+      {32'hFF80_0000, 32'h3F80_0000},
+      {32'h7180_0000, 32'h0000_0000},
+      {32'hFB80_0000, 32'h3F80_0000},
+      {32'h0000_0200, 32'h0000_0000},
+      {32'h0000_0000, 32'h40A0_0000},
+      {32'h8000_0000, 32'h8000_0000},
+      {32'h3F00_0000, 32'h3E80_0000},
+      {32'h3F80_0000, 32'h4B00_0001},
+      {32'h3F80_0000, 32'h3FC0_0000},
+      {32'h3F80_0000, 32'hFF7F_FFFF},
+      {32'h3F80_0000, 32'h3F7F_FFFF}
   };
 
   function new(env e, string name, string kind);
@@ -44,17 +74,23 @@ class test_epilogue_values extends test_base;
 
   // C input element bits in the output format
   function bit [31:0] c_special(bit [2:0] out_format, int index);
-    bit [31:0] fp32[5] = '{32'h7FC0_0001, 32'h7F80_0000, 32'hFF80_0000, 32'h8000_0000, 32'h7F7F_FFFF};
+    bit [31:0] fp32[5] = '{
+        32'h7FC0_0001,
+        32'h7F80_0000,
+        32'hFF80_0000,
+        32'h8000_0000,
+        32'h7F7F_FFFF
+    };
     bit [31:0] bf16[5] = '{32'h7F81, 32'h7F80, 32'hFF80, 32'h8000, 32'h7F7F};
     bit [31:0] e4m3[5] = '{32'h7F, 32'hFF, 32'h80, 32'h7E, 32'hFE};
     bit [31:0] int32[5] = '{32'h7FFF_FFFF, 32'h8000_0000, 32'h7FFF_FF80, 32'h8000_0001, 32'h0};
     bit [31:0] int8[5] = '{32'h7F, 32'h80, 32'h7E, 32'h81, 32'h0};
     case (out_format)
-      OUT_FP32: return fp32[index%5];
-      OUT_BF16: return bf16[index%5];
-      OUT_E4M3: return e4m3[index%5];
+      OUT_FP32:  return fp32[index%5];
+      OUT_BF16:  return bf16[index%5];
+      OUT_E4M3:  return e4m3[index%5];
       OUT_INT32: return int32[index%5];
-      default: return int8[index%5];
+      default:   return int8[index%5];
     endcase
   endfunction
 
@@ -63,12 +99,13 @@ class test_epilogue_values extends test_base;
       OUT_FP32: return 32'h8000_0000;
       OUT_BF16: return 32'h8000;
       OUT_E4M3: return 32'h80;
-      default: return 0;
+      default:  return 0;
     endcase
   endfunction
 
   function void set_c(job j, int unsigned row, int unsigned column, bit [31:0] value);
-    for (int i = 0; i < j.out_bytes(); i++) e.image.set(j.c_address(row, column) + i, value[8*i+:8]);
+    for (int i = 0; i < j.out_bytes(); i++)
+    e.image.set(j.c_address(row, column) + i, value[8*i+:8]);
   endfunction
 
   // rows 0 to 3 have zero A and a negative zero C, so their value is the
@@ -83,11 +120,12 @@ class test_epilogue_values extends test_base;
       e.builder.set_a(j, 4, step, minus_zero);
     end
     for (int unsigned column = 0; column < j.n; column++) begin
-      e.image.set32(j.column_scale_base + 4 * column, Scales[column]);
-      e.image.set32(j.bias_base + 4 * column, Biases[column]);
+      e.image.set32(j.column_scale_base + 4 * column, ScaleBias[column][63:32]);
+      e.image.set32(j.bias_base + 4 * column, ScaleBias[column][31:0]);
       for (int unsigned row = 0; row < 4; row++) set_c(j, row, column, negative_zero(out_format));
       set_c(j, 4, column, 0);
-      for (int unsigned row = 5; row < 8; row++) set_c(j, row, column, c_special(out_format, row + column));
+      for (int unsigned row = 5; row < 8; row++)
+      set_c(j, row, column, c_special(out_format, row + column));
     end
     return j;
   endfunction
@@ -141,12 +179,14 @@ class test_epilogue_values extends test_base;
           extent = (longint'(j.m) - 1) * j.c_stride + j.c_row_bytes();
           j.c_base = e.builder.allocate(extent, $urandom_range(1, 31));
           e.builder.place(j);
-          for (longint unsigned addr = (j.c_base & ~64'd31) - 32;
-               addr < ((j.c_base + extent + 31) & ~64'd31) + 32; addr++)
+          for (
+              longint unsigned addr = (j.c_base & ~64'd31) - 32;
+              addr < ((j.c_base + extent + 31) & ~64'd31) + 32;
+              addr++
+          )
           around[addr] = e.image.get(addr);
           for (int unsigned row = 0; row < j.m; row++)
-          for (int unsigned i = 0; i < j.c_row_bytes(); i++)
-          around.delete(j.c_address(row, 0) + i);
+          for (int unsigned i = 0; i < j.c_row_bytes(); i++) around.delete(j.c_address(row, 0) + i);
           jobs.push_back(j);
           all_jobs.push_back(j);
         end
@@ -155,9 +195,9 @@ class test_epilogue_values extends test_base;
       e.wait_done();
     end
     foreach (around[addr])
-    if (e.image.get(addr) != around[addr])
-      tb_error($sformatf("byte %h outside C changed from %h to %h", addr, around[addr], e.image.get(
-               addr)));
+      if (e.image.get(addr) != around[addr])
+        tb_error($sformatf(
+                 "byte %h outside C changed from %h to %h", addr, around[addr], e.image.get(addr)));
     tb_info($sformatf("%0d bytes around C unchanged", around.size()));
   endtask
 

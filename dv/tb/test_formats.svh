@@ -30,8 +30,8 @@ class test_formats extends test_base;
     foreach (formats[f]) begin
       job jobs[$];
       for (int layout = 0; layout < 4; layout++)
-      jobs.push_back(make(formats[f], 37 + 8 * layout, 70 - 4 * layout, 100 + 2 * f, layout[0],
-                          layout[1]));
+      jobs.push_back(
+          make(formats[f], 37 + 8 * layout, 70 - 4 * layout, 100 + 2 * f, layout[0], layout[1]));
       e.submit(jobs);
       e.wait_done();
     end

@@ -14,12 +14,12 @@ class test_full_queues extends test_base;
         e.memory.write_jitter  = 40;
       end
       1: begin
-        e.memory.read_latency = 30;
+        e.memory.read_latency  = 30;
         e.memory.write_latency = 40;
       end
       default: begin
-        e.memory.read_latency  = 600;
-        e.memory.read_jitter   = 50;
+        e.memory.read_latency = 600;
+        e.memory.read_jitter = 50;
         e.memory.write_latency = 40;
         watchdog_limit = 3_000_000;
       end
@@ -105,9 +105,8 @@ class test_full_queues extends test_base;
     jobs.push_back(make(64, 512, 32, OUT_INT32, 1));
     jobs.push_back(make(40, 200, 33, OUT_BF16, 1));
     foreach (jobs[i])
-    e.memory.add_slow(
-        jobs[i].c_base, jobs[i].c_address(jobs[i].m - 1, jobs[i].n - 1) + jobs[i].out_bytes(), 400
-    );
+      e.memory.add_slow(jobs[i].c_base, jobs[i].c_address(jobs[i].m - 1, jobs[i].n - 1
+                        ) + jobs[i].out_bytes(), 400);
     e.submit(jobs);
     e.wait_done();
     foreach (jobs[i]) begin
@@ -181,8 +180,8 @@ class test_full_queues extends test_base;
                fetched.size()
                ));
     if (fetched.size() > 8)
-      tb_error($sformatf("%0d descriptors read before the first record, at most 8 allowed",
-                         fetched.size()));
+      tb_error($sformatf(
+               "%0d descriptors read before the first record, at most 8 allowed", fetched.size()));
     e.wait_done(3_000_000);
   endtask
 

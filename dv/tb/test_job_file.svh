@@ -26,7 +26,9 @@ class test_job_file extends test_base;
       return;
     end
     e.setup_ring(4);
-    while ($fgets(line, file)) begin
+    while ($fgets(
+        line, file
+    )) begin
       string word;
       string region;
       int values[14];
@@ -36,17 +38,45 @@ class test_job_file extends test_base;
       count = 0;
       case (word)
         "job": begin
-          count = $sscanf(line, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d", word, values[0],
-                          values[1], values[2], values[3], values[4], values[5], values[6],
-                          values[7], values[8], values[9], values[10], values[11], values[12],
-                          values[13]);
+          count = $sscanf(
+              line,
+              "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              word,
+              values[0],
+              values[1],
+              values[2],
+              values[3],
+              values[4],
+              values[5],
+              values[6],
+              values[7],
+              values[8],
+              values[9],
+              values[10],
+              values[11],
+              values[12],
+              values[13]
+          );
           if (count != 15) begin
             values[11] = 0;
             values[12] = 0;
             values[13] = 0;
-            count = $sscanf(line, "%s %d %d %d %d %d %d %d %d %d %d %d", word, values[0], values[1],
-                            values[2], values[3], values[4], values[5], values[6], values[7],
-                            values[8], values[9], values[10]);
+            count = $sscanf(
+                line,
+                "%s %d %d %d %d %d %d %d %d %d %d %d",
+                word,
+                values[0],
+                values[1],
+                values[2],
+                values[3],
+                values[4],
+                values[5],
+                values[6],
+                values[7],
+                values[8],
+                values[9],
+                values[10]
+            );
           end
         end
         "memory": count = $sscanf(line, "%s %d %d %d", word, values[0], values[1], values[2]);

@@ -23,7 +23,7 @@ class test_k_split extends test_base;
       j.b_scale_base = whole.b_scale_base + longint'(first / 32) * whole.n;
     end
     j.c_stride = whole.c_stride + 32'($urandom_range(3) * 4);
-    j.c_base = e.builder.allocate((longint'(j.m) - 1) * j.c_stride + j.c_row_bytes());
+    j.c_base   = e.builder.allocate((longint'(j.m) - 1) * j.c_stride + j.c_row_bytes());
     return j;
   endfunction
 
@@ -62,8 +62,8 @@ class test_k_split extends test_base;
     foreach (e.memory.write_log[i])
     if (e.memory.write_log[i].addr == record && e.memory.write_log[i].accept_cycle >= first.submit_cycle)
       record_done = e.memory.write_log[i].done_cycle;
-    low = first.c_base & ~64'd31;
-    high = first.c_address(first.m - 1, first.n - 1) + first.out_bytes() - 1;
+    low   = first.c_base & ~64'd31;
+    high  = first.c_address(first.m - 1, first.n - 1) + first.out_bytes() - 1;
     reads = 0;
     foreach (e.memory.read_log[i]) begin
       if (e.memory.read_log[i].accept_cycle < second.submit_cycle) continue;
@@ -87,8 +87,8 @@ class test_k_split extends test_base;
     int exponent;
     bit is_nan;
     bit is_inf;
-    ref_model::decode(j.in_format, ref_model::operand_code(e.image, j, is_b, row, column),
-                      mantissa, exponent, is_nan, is_inf);
+    ref_model::decode(j.in_format, ref_model::operand_code(e.image, j, is_b, row, column), mantissa,
+                      exponent, is_nan, is_inf);
     return real'(mantissa) * (2.0 ** exponent);
   endfunction
 
@@ -119,11 +119,14 @@ class test_k_split extends test_base;
         for (int unsigned g = 0; g < groups; g++) begin
           real scale;
           real group;
-          int exponent;
+          int  exponent;
           exponent = 0;
           if (whole.in_format == IN_MXFP4)
-            exponent = int'(e.image.get(whole.a_scale_base + g * whole.m + row)) +
-                int'(e.image.get(whole.b_scale_base + g * whole.n + column)) - 254;
+            exponent = int'(e.image.get(
+                whole.a_scale_base + g * whole.m + row
+            )) + int'(e.image.get(
+                whole.b_scale_base + g * whole.n + column
+            )) - 254;
           scale = 2.0 ** exponent;
           group = 0.0;
           for (int unsigned step = 32 * g; step < 32 * g + 32 && step < whole.k; step++) begin
@@ -150,8 +153,9 @@ class test_k_split extends test_base;
       end
     end
     if (errors > 0)
-      tb_error($sformatf("format %0d: %0d split elements differ from the single job",
-                         whole.in_format, errors));
+      tb_error($sformatf(
+               "format %0d: %0d split elements differ from the single job", whole.in_format, errors
+               ));
   endfunction
 
   // K split at a group boundary into two jobs, the second adding the
@@ -164,8 +168,13 @@ class test_k_split extends test_base;
       job whole;
       job first;
       job second;
-      whole = e.builder.create(48 + 8 * f, 40 + 16 * f, splits[f] + 100 + 20 * f, formats[f],
-                               formats[f] == IN_INT8 ? OUT_INT32 : OUT_FP32);
+      whole = e.builder.create(
+          48 + 8 * f,
+          40 + 16 * f,
+          splits[f] + 100 + 20 * f,
+          formats[f],
+          formats[f] == IN_INT8 ? OUT_INT32 : OUT_FP32
+      );
       e.builder.place(whole);
       first = part(whole, 0, splits[f]);
       second = part(whole, splits[f], whole.k - splits[f]);

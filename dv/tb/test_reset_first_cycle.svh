@@ -71,7 +71,7 @@ class test_reset_first_cycle extends test_base;
 
     // the first edge with rst_n high
     @(posedge e.sys.clk);
-    first_cycle = e.sys.cycle;
+    first_cycle  = e.sys.cycle;
     rready_first = e.axi.rready;
     if (e.axi.arvalid || e.axi.awvalid || e.axi.wvalid)
       tb_error("memory request offered in the first cycle after reset");
@@ -133,8 +133,9 @@ class test_reset_first_cycle extends test_base;
     reset_value = 0;
     if (offset == Unmapped || ar_cycle <= write_cycle) begin
       if (read_data != reset_value)
-        tb_error($sformatf("read of %h at reset release gave %h, expected %h", offset, read_data,
-                           reset_value));
+        tb_error($sformatf(
+                 "read of %h at reset release gave %h, expected %h", offset, read_data, reset_value
+                 ));
     end else if (read_data != data)
       tb_error($sformatf("read of %h after the write gave %h, expected %h", offset, read_data, data
                ));
