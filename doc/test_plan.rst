@@ -82,7 +82,8 @@ takes ``+MAX_CYCLES=N`` to change the watchdog.
    * - ``dv/tests/cases/regress.list``
      - Jobs in every format through the ring, transposed operands, the
        epilogue, AXI errors, reset under traffic, halt and resume, random
-       stalls and deep queues, the per-landing suite
+       stalls, deep queues and full queues at the ports, the per-landing
+       suite
    * - ``dv/tests/cases/long.list``
      - Directed shapes and sequences that run for about a minute each, run
        with the regression
