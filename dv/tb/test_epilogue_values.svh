@@ -130,8 +130,8 @@ class test_epilogue_values extends test_base;
     return j;
   endfunction
 
-  // the fifth input format, scale and bias each alone, and the special
-  // values, for every output format
+  // E5M2 with each epilogue step, scale and bias each alone, and the
+  // special values, for every output format
   task values();
     bit [2:0] in_formats[4] = '{IN_INT8, IN_E4M3, IN_E5M2, IN_MXFP4};
     e.setup_ring(4);

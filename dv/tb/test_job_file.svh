@@ -6,7 +6,7 @@ class test_job_file extends test_base;
     if (!$value$plusargs("JOB_FILE=%s", path)) path = "";
   endfunction
 
-  // one job, one memory setting or one doorbell per line:
+  // one job, memory setting, read error or doorbell per line:
   //   job M N K IN OUT TA TB RELU CIN SCALE BIAS [A_STRIDE B_STRIDE C_STRIDE]
   //   memory READ_LATENCY WRITE_LATENCY STALL_PERCENT
   //   error a|b|c|bias|scale ROW COLUMN RESP
@@ -110,10 +110,19 @@ class test_job_file extends test_base;
         end
         "error": begin
           longint unsigned addr;
-          void'($sscanf(line, "%s %s %d %d %d", word, region, values[0], values[1], values[2]));
+          if ($sscanf(
+                  line, "%s %s %d %d %d", word, region, values[0], values[1], values[2]
+              ) != 5) begin
+            tb_error($sformatf("cannot read line of %s: %s", path, line));
+            continue;
+          end
           case (region)
             "a": begin
               addr = last.a_base + longint'(values[0]) * last.a_stride + values[1];
+              last.expected_code = 8'h11;
+            end
+            "b": begin
+              addr = last.b_base + longint'(values[0]) * last.b_stride + values[1];
               last.expected_code = 8'h11;
             end
             "c": begin
@@ -124,9 +133,13 @@ class test_job_file extends test_base;
               addr = last.column_scale_base + 4 * values[1];
               last.expected_code = 8'h13;
             end
-            default: begin
+            "bias": begin
               addr = last.bias_base + 4 * values[1];
               last.expected_code = 8'h13;
+            end
+            default: begin
+              tb_error($sformatf("unknown error region %s", region));
+              continue;
             end
           endcase
           e.memory.add_error(addr, addr, 0, 2'(values[2]));

@@ -49,8 +49,8 @@ class test_k_split extends test_base;
   endfunction
 
   // the second half reads C only after the first half's record has its
-  // response; the scoreboard's own order check would count the first
-  // half's writes to the shared C as the second half's
+  // response. The scoreboard's order check is off for it, because it would
+  // take the first half's writes to the shared C as the second half's.
   function void check_gate(job first, job second);
     longint record_done;
     longint unsigned record;

@@ -107,7 +107,7 @@ class test_reset_first_cycle extends test_base;
         rresp = e.sys.rresp;
         e.sys.rready <= 0;
       end
-      // rready is sampled at the first edge while still a reset value
+      // rready may still hold its reset value at the first edge
       if (waited == 1 && e.axi.rready !== 1'b1)
         tb_error("rready low in the first cycle after the edge that ends reset");
       if (write_done && read_done && waited >= 1) break;
