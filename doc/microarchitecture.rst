@@ -241,6 +241,11 @@ Read data and completions: AXI master to units
 Words of a request to the scratchpad arrive in request order. Requests on
 different IDs interleave word by word.
 
+A beat reaches ``rw_valid`` three cycles after its R handshake, through the
+capture, realignment and byte shift stages. In the capture stage every read ID
+evaluates its own head and cursor step in parallel, and only the results pass
+the 16:1 ID muxes, so the cursor step never follows the muxes.
+
 Writes: epilogue and host to AXI master
 ---------------------------------------
 

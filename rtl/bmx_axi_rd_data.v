@@ -54,10 +54,10 @@ module bmx_axi_rd_data (
   localparam JOB_W = `BMX_JOB_W;
   localparam DEST_W = `BMX_DEST_W;
   localparam DEST_ADDR_W = `BMX_DEST_ADDR_W;
-  localparam OFFSET_W = 5;
-  localparam BEATS_W = 8;
-  localparam PITCH_W = 5;
-  localparam BANK_W = 3;
+  localparam OFFSET_W = `BMX_BEAT_OFFSET_W;
+  localparam BEATS_W = `BMX_REQ_BEATS_W;
+  localparam PITCH_W = `BMX_PITCH_W;
+  localparam BANK_W = `BMX_HALF_BANK_W;
   localparam WORD_W = `BMX_BANK_AW;
   localparam CURSOR_W = DEST_ADDR_W + WORD_W + PITCH_W;
 
@@ -88,7 +88,7 @@ module bmx_axi_rd_data (
   reg s1_valid_next;
   reg [ID_W-1:0] s1_id_reg;
   reg [DATA_W-1:0] s1_data_reg;
-  reg [1:0] s1_resp_reg;
+  reg [`BMX_RESP_W-1:0] s1_resp_reg;
   reg s1_last_reg;
   reg stall_reg;
   reg stall_next;
@@ -105,71 +105,35 @@ module bmx_axi_rd_data (
     end
   end
 
-  // per-id state gathered for the beat in stage 1
-  wire [IDS*C_W-1:0] head_flat;
-  wire [IDS-1:0] head_trunc;
+  // per-id results for the beat in stage 1. Every id evaluates its own head
+  // and cursor step in parallel, so only the results pass the 16:1 muxes.
   wire [IDS-1:0] ctx_empty;
-  wire [IDS*BEATS_W-1:0] rx_beat_flat;
-  wire [IDS*BEATS_W-1:0] trunc_beats_flat;
-  wire [IDS*CURSOR_W-1:0] cursor_flat;
-  wire [IDS*2-1:0] resp_flat;
-  wire [IDS*DATA_W-1:0] carry_flat;
+  wire [IDS-1:0] id_truncated;
+  wire [IDS-1:0] id_last;
+  wire [IDS-1:0] id_joined;
+  wire [IDS-1:0] id_tail;
+  wire [IDS*OFFSET_W-1:0] id_offset;
+  wire [IDS*DEST_ADDR_W-1:0] id_first_addr;
+  wire [IDS*DEST_ADDR_W-1:0] id_addr;
+  wire [IDS*DEST_ADDR_W-1:0] id_step_addr;
+  wire [IDS*DEST_W-1:0] id_dest;
+  wire [IDS*JOB_W-1:0] id_job;
+  wire [IDS*`BMX_RESP_W-1:0] id_resp;
+  wire [IDS*DATA_W-1:0] id_carry;
 
-  wire [C_W-1:0] head = head_flat[s1_id_reg*C_W+:C_W];
-  wire truncated = head_trunc[s1_id_reg];
-  wire [OFFSET_W-1:0] offset = head[C_OFFSET+:OFFSET_W];
-  wire [BEATS_W-1:0] beats = truncated ? trunc_beats_flat[s1_id_reg*BEATS_W+:BEATS_W] : head[C_BEATS+:BEATS_W];
-  wire tail = head[C_TAIL] && !truncated;
-  wire [PITCH_W-1:0] pitch = head[C_PITCH+:PITCH_W];
-  wire [BANK_W-1:0] wrap_bank = head[C_WRAP+:BANK_W];
-  wire [DEST_ADDR_W-1:0] first_addr = head[C_DADDR+:DEST_ADDR_W];
-  wire [BEATS_W-1:0] rx_beat = rx_beat_flat[s1_id_reg*BEATS_W+:BEATS_W];
-  wire [1:0] resp_so_far = resp_flat[s1_id_reg*2+:2];
-  wire [DATA_W-1:0] carry = carry_flat[s1_id_reg*DATA_W+:DATA_W];
-
-  // a beat emits word k, word k-1 or (at an unaligned tail) two words
-  wire first_beat = (rx_beat == {BEATS_W{1'b0}});
-  wire last_beat = (rx_beat == beats - 1'b1);
-  wire emit_joined = (offset == {OFFSET_W{1'b0}}) || !first_beat;
-  wire emit_tail = last_beat && tail;
+  wire truncated = id_truncated[s1_id_reg];
+  wire last_beat = id_last[s1_id_reg];
+  wire emit_joined = id_joined[s1_id_reg];
+  wire emit_tail = id_tail[s1_id_reg];
   wire double = emit_joined && emit_tail;
-  wire [1:0] resp_merged = is_error(
-      resp_so_far
-  ) ? resp_so_far : (is_error(
-      s1_resp_reg
-  ) ? s1_resp_reg : `BMX_RESP_OKAY);
-
-  // destination cursor
-  wire [CURSOR_W-1:0] cursor_init = {first_addr, first_addr[WORD_W-1:0], {PITCH_W{1'b0}}};
-  wire [CURSOR_W-1:0] cursor = first_beat ? cursor_init : cursor_flat[s1_id_reg*CURSOR_W+:CURSOR_W];
-  wire [DEST_ADDR_W-1:0] cursor_addr = cursor[CURSOR_W-1-:DEST_ADDR_W];
-  wire [WORD_W-1:0] cursor_base = cursor[PITCH_W+:WORD_W];
-  wire [PITCH_W-1:0] cursor_col = cursor[PITCH_W-1:0];
-
-  // next word, linear for pitch 0, otherwise along the row and then to the next bank
-  reg [CURSOR_W-1:0] cursor_step;
-  reg [BANK_W-1:0] step_bank;
-  reg [WORD_W-1:0] step_base;
-
-  always @(*) begin
-    step_bank = cursor_addr[WORD_W+:BANK_W] + 1'b1;
-    step_base = cursor_base;
-    if (pitch == {PITCH_W{1'b0}}) begin
-      cursor_step = {cursor_addr + 1'b1, cursor_base, cursor_col};
-    end else if (cursor_col == pitch - 1'b1) begin
-      if (step_bank == wrap_bank) begin
-        step_base = cursor_base + {{(WORD_W - PITCH_W) {1'b0}}, pitch};
-      end
-      cursor_step = {cursor_addr[DEST_ADDR_W-1], step_bank, step_base, step_base, {PITCH_W{1'b0}}};
-    end else begin
-      cursor_step = {
-        cursor_addr[DEST_ADDR_W-1:WORD_W],
-        cursor_addr[WORD_W-1:0] + 1'b1,
-        cursor_base,
-        cursor_col + 1'b1
-      };
-    end
-  end
+  wire [OFFSET_W-1:0] offset = id_offset[s1_id_reg*OFFSET_W+:OFFSET_W];
+  wire [DEST_ADDR_W-1:0] first_addr = id_first_addr[s1_id_reg*DEST_ADDR_W+:DEST_ADDR_W];
+  wire [DEST_ADDR_W-1:0] beat_addr = id_addr[s1_id_reg*DEST_ADDR_W+:DEST_ADDR_W];
+  wire [DEST_ADDR_W-1:0] step_addr = id_step_addr[s1_id_reg*DEST_ADDR_W+:DEST_ADDR_W];
+  wire [DEST_W-1:0] beat_dest = id_dest[s1_id_reg*DEST_W+:DEST_W];
+  wire [JOB_W-1:0] beat_job = id_job[s1_id_reg*JOB_W+:JOB_W];
+  wire [`BMX_RESP_W-1:0] resp_merged = id_resp[s1_id_reg*`BMX_RESP_W+:`BMX_RESP_W];
+  wire [DATA_W-1:0] carry = id_carry[s1_id_reg*DATA_W+:DATA_W];
 
   // shift operands, and the second word of a double beat
   reg s2_valid_reg;
@@ -196,8 +160,8 @@ module bmx_axi_rd_data (
   reg [DEST_W-1:0] s2_dest_next;
   reg [JOB_W-1:0] s2_job_reg;
   reg [JOB_W-1:0] s2_job_next;
-  reg [1:0] s2_resp_reg;
-  reg [1:0] s2_resp_next;
+  reg [`BMX_RESP_W-1:0] s2_resp_reg;
+  reg [`BMX_RESP_W-1:0] s2_resp_next;
 
   wire second_pending = s2_valid_reg && s2_second_reg;
   wire beat_go = s1_valid_reg && !second_pending;
@@ -233,11 +197,11 @@ module bmx_axi_rd_data (
       s2_high_next = s1_data_reg;
       s2_low_next = ((offset == {OFFSET_W{1'b0}}) || !emit_joined) ? s1_data_reg : carry;
       s2_shift_next = offset;
-      s2_addr_next = cursor_addr;
-      s2_second_addr_next = cursor_step[CURSOR_W-1-:DEST_ADDR_W];
+      s2_addr_next = beat_addr;
+      s2_second_addr_next = step_addr;
       s2_first_addr_next = first_addr;
-      s2_dest_next = head[C_DEST+:DEST_W];
-      s2_job_next = head[C_JOB+:JOB_W];
+      s2_dest_next = beat_dest;
+      s2_job_next = beat_job;
       s2_resp_next = resp_merged;
     end
   end
@@ -300,9 +264,62 @@ module bmx_axi_rd_data (
       // a truncated request is the newest on its id, so it is the head once the level is 1
       wire trunc_head = trunc_reg && (ctx_level == 3'd1);
 
+      // head fields
+      wire [OFFSET_W-1:0] head_offset = ctx_head[C_OFFSET+:OFFSET_W];
+      wire [BEATS_W-1:0] head_beats = trunc_head ? trunc_beats_reg : ctx_head[C_BEATS+:BEATS_W];
+      wire head_tail = ctx_head[C_TAIL] && !trunc_head;
+      wire [PITCH_W-1:0] pitch = ctx_head[C_PITCH+:PITCH_W];
+      wire [BANK_W-1:0] wrap_bank = ctx_head[C_WRAP+:BANK_W];
+      wire [DEST_ADDR_W-1:0] head_addr = ctx_head[C_DADDR+:DEST_ADDR_W];
+
+      // a beat emits word k, word k-1 or (at an unaligned tail) two words
+      wire first_beat = (rx_beat_reg == {BEATS_W{1'b0}});
+      wire final_beat = (rx_beat_reg == head_beats - 1'b1);
+      wire joined = (head_offset == {OFFSET_W{1'b0}}) || !first_beat;
+      wire tail_word = final_beat && head_tail;
+      wire [`BMX_RESP_W-1:0] merged_resp = is_error(
+          resp_reg
+      ) ? resp_reg : (is_error(
+          s1_resp_reg
+      ) ? s1_resp_reg : `BMX_RESP_OKAY);
+
+      // destination cursor
+      wire [CURSOR_W-1:0] cursor_init = {head_addr, head_addr[WORD_W-1:0], {PITCH_W{1'b0}}};
+      wire [CURSOR_W-1:0] cursor = first_beat ? cursor_init : cursor_reg;
+      wire [DEST_ADDR_W-1:0] cursor_addr = cursor[CURSOR_W-1-:DEST_ADDR_W];
+      wire [WORD_W-1:0] cursor_base = cursor[PITCH_W+:WORD_W];
+      wire [PITCH_W-1:0] cursor_col = cursor[PITCH_W-1:0];
+
+      // next word, linear for pitch 0, otherwise along the row and then to the next bank
+      reg [CURSOR_W-1:0] cursor_step;
+      reg [BANK_W-1:0] step_bank;
+      reg [WORD_W-1:0] step_base;
+
+      always @(*) begin
+        step_bank = cursor_addr[WORD_W+:BANK_W] + 1'b1;
+        step_base = cursor_base;
+        if (pitch == {PITCH_W{1'b0}}) begin
+          cursor_step = {cursor_addr + 1'b1, cursor_base, cursor_col};
+        end else if (cursor_col == pitch - 1'b1) begin
+          if (step_bank == wrap_bank) begin
+            step_base = cursor_base + {{(WORD_W - PITCH_W) {1'b0}}, pitch};
+          end
+          cursor_step = {
+            cursor_addr[DEST_ADDR_W-1], step_bank, step_base, step_base, {PITCH_W{1'b0}}
+          };
+        end else begin
+          cursor_step = {
+            cursor_addr[DEST_ADDR_W-1:WORD_W],
+            cursor_addr[WORD_W-1:0] + 1'b1,
+            cursor_base,
+            cursor_col + 1'b1
+          };
+        end
+      end
+
       // truncated after every issued beat had already been processed
       wire trunc_spent = trunc_head && (rx_beat_reg == trunc_beats_reg);
-      wire pop = (here && last_beat) || trunc_spent;
+      wire pop = (here && final_beat) || trunc_spent;
 
       bmx_fifo #(
           .WIDTH(C_W),
@@ -321,14 +338,19 @@ module bmx_axi_rd_data (
           .level  (ctx_level)
       );
 
-      assign head_flat[g*C_W+:C_W] = ctx_head;
-      assign head_trunc[g] = trunc_head;
       assign ctx_empty[g] = !ctx_valid;
-      assign rx_beat_flat[g*BEATS_W+:BEATS_W] = rx_beat_reg;
-      assign trunc_beats_flat[g*BEATS_W+:BEATS_W] = trunc_beats_reg;
-      assign cursor_flat[g*CURSOR_W+:CURSOR_W] = cursor_reg;
-      assign resp_flat[g*2+:2] = resp_reg;
-      assign carry_flat[g*DATA_W+:DATA_W] = carry_reg;
+      assign id_truncated[g] = trunc_head;
+      assign id_last[g] = final_beat;
+      assign id_joined[g] = joined;
+      assign id_tail[g] = tail_word;
+      assign id_offset[g*OFFSET_W+:OFFSET_W] = head_offset;
+      assign id_first_addr[g*DEST_ADDR_W+:DEST_ADDR_W] = head_addr;
+      assign id_addr[g*DEST_ADDR_W+:DEST_ADDR_W] = cursor_addr;
+      assign id_step_addr[g*DEST_ADDR_W+:DEST_ADDR_W] = cursor_step[CURSOR_W-1-:DEST_ADDR_W];
+      assign id_dest[g*DEST_W+:DEST_W] = ctx_head[C_DEST+:DEST_W];
+      assign id_job[g*JOB_W+:JOB_W] = ctx_head[C_JOB+:JOB_W];
+      assign id_resp[g*`BMX_RESP_W+:`BMX_RESP_W] = merged_resp;
+      assign id_carry[g*DATA_W+:DATA_W] = carry_reg;
       assign trunc_busy[g] = trunc_reg;
 
       always @(*) begin
@@ -349,9 +371,9 @@ module bmx_axi_rd_data (
           resp_next = `BMX_RESP_OKAY;
         end
         if (here) begin
-          rx_beat_next = last_beat ? {BEATS_W{1'b0}} : rx_beat_reg + 1'b1;
-          cursor_next = (emit_joined || emit_tail) ? cursor_step : cursor;
-          resp_next = last_beat ? `BMX_RESP_OKAY : resp_merged;
+          rx_beat_next = final_beat ? {BEATS_W{1'b0}} : rx_beat_reg + 1'b1;
+          cursor_next = (joined || tail_word) ? cursor_step : cursor;
+          resp_next = final_beat ? `BMX_RESP_OKAY : merged_resp;
         end
       end
 
