@@ -44,17 +44,18 @@ module bmx_racc_drain #(
   localparam SLOT_W = `BMX_SLOT_W;
   localparam SLOTS = `BMX_SLOTS;
   localparam DATA_W = `BMX_DATA_W;
-  localparam ROW_W = 5;
+  localparam ROW_W = `BMX_ROW_W;
   localparam ROW_SPAN = 32;
   localparam [ROW_W:0] ROW_LIMIT = ROWS;
   localparam PAIR_W = ROW_W - 1;
-  localparam BN_W = 5;
-  localparam MV_W = 6;
-  localparam WORD_W = 6;
+  localparam BN_W = `BMX_BLOCK_W;
+  localparam MV_W = `BMX_VALID_W;
+  localparam WORD_W = `BMX_ACC_AW;
   localparam COUNT_W = 7;
   localparam CMD_W = JOB_W + SLOT_W + BN_W + MV_W;
-  localparam OUT_DEPTH = 4;
-  localparam OUT_PTR_W = 2;
+  // one entry per read in flight, from issue to the queue output
+  localparam OUT_DEPTH = 5;
+  localparam OUT_PTR_W = 3;
   localparam OUT_W = JOB_W + ROW_W + WORD_W + 1 + 1 + DATA_W;
 
   // command queue
@@ -278,14 +279,65 @@ module bmx_racc_drain #(
     read_last_reg <= req_last_reg;
   end
 
-  // macro data of the unit read in the previous cycle
+  // macro data of the unit read in the previous cycle, gathered in two
+  // stages to keep the macro outputs off the long mux: eight units into a
+  // group register, then one group into the output queue
+  localparam GROUP_ROWS = 8;
+  localparam GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
+
+  reg [GROUPS*DATA_W-1:0] group_data_reg;
+  reg                     gather_valid_reg;
+  reg [        JOB_W-1:0] gather_job_reg;
+  reg [        ROW_W-1:0] gather_row_reg;
+  reg [       WORD_W-1:0] gather_word_reg;
+  reg                     gather_fp_reg;
+  reg                     gather_last_reg;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg [DATA_W-1:0] group_data;
+
+      always @(*) begin : group_data_logic
+        integer sel;
+        group_data = {DATA_W{1'b0}};
+        for (sel = 0; sel < GROUP_ROWS; sel = sel + 1) begin
+          if (group * GROUP_ROWS + sel < ROWS) begin
+            group_data = group_data | (unit_rd_data[DATA_W*(group*GROUP_ROWS+sel)+:DATA_W] &
+                {DATA_W{read_sel_reg[group*GROUP_ROWS+sel]}});
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        group_data_reg[DATA_W*group+:DATA_W] <= group_data;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      gather_valid_reg <= 1'b0;
+    end else begin
+      gather_valid_reg <= read_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    gather_job_reg  <= read_job_reg;
+    gather_row_reg  <= read_row_reg;
+    gather_word_reg <= read_word_reg;
+    gather_fp_reg   <= read_fp_reg;
+    gather_last_reg <= read_last_reg;
+  end
+
   reg [DATA_W-1:0] read_data;
 
   always @(*) begin : read_data_logic
     integer sel;
     read_data = {DATA_W{1'b0}};
-    for (sel = 0; sel < ROWS; sel = sel + 1) begin
-      read_data = read_data | (unit_rd_data[DATA_W*sel+:DATA_W] & {DATA_W{read_sel_reg[sel]}});
+    for (sel = 0; sel < GROUPS; sel = sel + 1) begin
+      read_data = read_data | group_data_reg[DATA_W*sel+:DATA_W];
     end
   end
 
@@ -293,6 +345,11 @@ module bmx_racc_drain #(
   wire             out_valid;
   wire [OUT_W-1:0] out_data;
   wire             out_pop = out_valid && ep_ready;
+  wire [OUT_W-1:0] out_in;
+
+  assign out_in = {
+    gather_job_reg, gather_row_reg, gather_word_reg, gather_fp_reg, gather_last_reg, read_data
+  };
 
   bmx_fifo #(
       .WIDTH(OUT_W),
@@ -302,12 +359,12 @@ module bmx_racc_drain #(
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (flush),
-      .s_valid(read_valid_reg),
+      .s_valid(gather_valid_reg),
       /* verilator lint_off PINCONNECTEMPTY */
       // room is reserved by the outstanding count
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .s_data ({read_job_reg, read_row_reg, read_word_reg, read_fp_reg, read_last_reg, read_data}),
+      .s_data (out_in),
       .m_valid(out_valid),
       .m_ready(ep_ready),
       .m_data (out_data),

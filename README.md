@@ -126,9 +126,8 @@ RING_TAIL write.
   from X in Icarus are not built.
 - Paths that exceed the stage budget by reading: 48-bit address adds in one
   stage in the address generators, two 32-bit adds in one stage in the
-  epilogue's saturating C add, a leading-zero count and 48-bit shift in one
-  stage of the epilogue multiplier, and a one-cycle 32 × 256-bit drain mux in
-  the row accumulate units.
+  epilogue's saturating C add, and a leading-zero count and 48-bit shift in
+  one stage of the epilogue multiplier.
 - Coverage (90% of lines and branches) and the SymbiYosys proofs are not
   built. No property is yet written in the one-expression form that sby
   takes.
