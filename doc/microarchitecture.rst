@@ -393,12 +393,13 @@ slot of the command. The drain alternates between two row units, so the words
 of rows 2p and 2p+1 interleave. A row's words are emitted in increasing word
 order, and at most two rows are open at a time.
 
-A word reaches ``ep_valid`` four cycles after the drain chooses its read: the
-macro read, the macro data, a group register and the output queue. The group
+A word reaches ``ep_valid`` three cycles after the drain chooses its read,
+through the macro read, the macro data and a group register. The group
 register holds the OR of the eight row units of its group, so the 32:1 data
 mux is split into an 8:1 mux behind the macros and a 4:1 mux ahead of the
-queue. The output queue has five entries, one for every read in flight, which
-keeps one word per cycle.
+output. The word passes straight to ``ep_valid`` when the four-entry output
+queue is empty and ``ep_ready`` is high, and enters the queue otherwise. Every
+read is issued only when the queue has room for all words in flight.
 
 .. list-table::
    :header-rows: 1

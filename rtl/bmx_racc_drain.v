@@ -53,9 +53,8 @@ module bmx_racc_drain #(
   localparam WORD_W = `BMX_ACC_AW;
   localparam COUNT_W = 7;
   localparam CMD_W = JOB_W + SLOT_W + BN_W + MV_W;
-  // one entry per read in flight, from issue to the queue output
-  localparam OUT_DEPTH = 5;
-  localparam OUT_PTR_W = 3;
+  localparam OUT_DEPTH = 4;
+  localparam OUT_PTR_W = 2;
   localparam OUT_W = JOB_W + ROW_W + WORD_W + 1 + 1 + DATA_W;
 
   // command queue
@@ -341,11 +340,15 @@ module bmx_racc_drain #(
     end
   end
 
-  // output queue, with room reserved for every read in flight
+  // output queue, with room reserved for every read in flight. A word that
+  // finds the queue empty and the epilogue ready passes in the same cycle, so
+  // the group register costs no cycle.
   wire             out_valid;
   wire [OUT_W-1:0] out_data;
   wire             out_pop = out_valid && ep_ready;
   wire [OUT_W-1:0] out_in;
+  wire             out_bypass = !out_valid && gather_valid_reg && ep_ready;
+  wire             out_push = gather_valid_reg && !out_bypass;
 
   assign out_in = {
     gather_job_reg, gather_row_reg, gather_word_reg, gather_fp_reg, gather_last_reg, read_data
@@ -359,7 +362,7 @@ module bmx_racc_drain #(
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (flush),
-      .s_valid(gather_valid_reg),
+      .s_valid(out_push),
       /* verilator lint_off PINCONNECTEMPTY */
       // room is reserved by the outstanding count
       .s_ready(),
@@ -378,12 +381,13 @@ module bmx_racc_drain #(
     if (!rst_n || flush) begin
       outstanding_reg <= {(OUT_PTR_W + 1) {1'b0}};
     end else begin
-      outstanding_reg <= outstanding_reg + {{OUT_PTR_W{1'b0}}, issue} - {{OUT_PTR_W{1'b0}}, out_pop};
+      outstanding_reg <= outstanding_reg + {{OUT_PTR_W{1'b0}}, issue} -
+          {{OUT_PTR_W{1'b0}}, out_pop || out_bypass};
     end
   end
 
-  assign ep_valid = out_valid;
-  assign {ep_job, ep_row, ep_word, ep_fp, ep_last, ep_data} = out_data;
+  assign ep_valid = out_valid || gather_valid_reg;
+  assign {ep_job, ep_row, ep_word, ep_fp, ep_last, ep_data} = out_valid ? out_data : out_in;
 
   assign idle = !act_valid_reg && !cmd_valid && (outstanding_reg == {(OUT_PTR_W + 1) {1'b0}});
 

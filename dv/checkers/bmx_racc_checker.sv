@@ -272,7 +272,7 @@ bind bmx_racc bmx_racc_checker #(
     .ep_fp    (ep_fp),
     .ep_data  (ep_data),
     .ep_last  (ep_last),
-    .out_push (u_drain.gather_valid_reg),
+    .out_push (u_drain.out_push),
     .out_room (u_drain.u_out_fifo.s_ready),
     .racc_idle(racc_idle)
 );
