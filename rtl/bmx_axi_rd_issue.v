@@ -71,6 +71,15 @@ module bmx_axi_rd_issue (
   localparam MAX_BURST = 5'd16;
   localparam BURSTS_PER_ID = `BMX_RD_BURSTS_PER_ID;
 
+  // port hold register fields
+  localparam RQ_PITCH = BANK_W;
+  localparam RQ_DADDR = RQ_PITCH + PITCH_W;
+  localparam RQ_DEST = RQ_DADDR + DEST_ADDR_W;
+  localparam RQ_JOB = RQ_DEST + DEST_W;
+  localparam RQ_BYTES = RQ_JOB + JOB_W;
+  localparam RQ_W = RQ_BYTES + `BMX_BYTES_W + `BMX_ADDR_W;
+  localparam DQ_W = `BMX_ADDR_W + `BMX_BYTES_W + DEST_ADDR_W;
+
   // request queue fields
   localparam Q_HOST = 0;
   localparam Q_WRAP = Q_HOST + 1;
@@ -122,25 +131,46 @@ module bmx_axi_rd_issue (
     end
   endfunction
 
-  // port arbitration
-  reg  prio_host_reg;
-  reg  prio_host_next;
+  // port arbitration. A request that loses the queue to the other port waits
+  // in its port's hold register, so each ready depends on registers alone and
+  // no path runs from a port's valid to a ready.
+  reg prio_host_reg;
+  reg prio_host_next;
+  reg rq_held_reg;
+  reg rq_held_next;
+  reg dq_held_reg;
+  reg dq_held_next;
+  reg [RQ_W-1:0] rq_hold_reg;
+  reg [DQ_W-1:0] dq_hold_reg;
 
   wire queue_in_ready;
-  wire select_host = dq_valid && (!rq_valid || prio_host_reg);
-  wire queue_in_valid = rst_n && (rq_valid || dq_valid);
+
+  assign rq_ready = rst_n && !rq_held_reg;
+  assign dq_ready = rst_n && !dq_held_reg;
+
+  wire rq_take = rq_valid && rq_ready;
+  wire dq_take = dq_valid && dq_ready;
+  wire rq_present = rq_held_reg || rq_take;
+  wire dq_present = dq_held_reg || dq_take;
+  wire select_host = dq_present && (!rq_present || prio_host_reg);
+  wire queue_in_valid = rst_n && (rq_present || dq_present);
   wire queue_push = queue_in_valid && queue_in_ready;
 
-  assign rq_ready = rst_n && queue_in_ready && !select_host;
-  assign dq_ready = rst_n && queue_in_ready && select_host;
+  wire [RQ_W-1:0] rq_fields = rq_held_reg ? rq_hold_reg : {
+    rq_addr, rq_bytes, rq_job, rq_dest, rq_dest_addr, rq_pitch, rq_wrap_bank
+  };
+  wire [DQ_W-1:0] dq_fields = dq_held_reg ? dq_hold_reg : {dq_addr, dq_bytes, dq_dest_addr};
 
-  wire [`BMX_ADDR_W-1:0] in_addr = select_host ? dq_addr : rq_addr;
-  wire [12:0] in_bytes = select_host ? dq_bytes : rq_bytes;
-  wire [JOB_W-1:0] in_job = select_host ? {JOB_W{1'b0}} : rq_job;
-  wire [DEST_W-1:0] in_dest = select_host ? `BMX_DEST_DESC : rq_dest;
-  wire [DEST_ADDR_W-1:0] in_dest_addr = select_host ? dq_dest_addr : rq_dest_addr;
-  wire [PITCH_W-1:0] in_pitch = select_host ? {PITCH_W{1'b0}} : rq_pitch;
-  wire [BANK_W-1:0] in_wrap = select_host ? {BANK_W{1'b0}} : rq_wrap_bank;
+  wire [`BMX_ADDR_W-1:0] in_addr = select_host ? dq_fields[DQ_W-1-:`BMX_ADDR_W] :
+      rq_fields[RQ_W-1-:`BMX_ADDR_W];
+  wire [`BMX_BYTES_W-1:0] in_bytes = select_host ? dq_fields[DEST_ADDR_W+:`BMX_BYTES_W] :
+      rq_fields[RQ_BYTES+:`BMX_BYTES_W];
+  wire [JOB_W-1:0] in_job = select_host ? {JOB_W{1'b0}} : rq_fields[RQ_JOB+:JOB_W];
+  wire [DEST_W-1:0] in_dest = select_host ? `BMX_DEST_DESC : rq_fields[RQ_DEST+:DEST_W];
+  wire [DEST_ADDR_W-1:0] in_dest_addr = select_host ? dq_fields[DEST_ADDR_W-1:0] :
+      rq_fields[RQ_DADDR+:DEST_ADDR_W];
+  wire [PITCH_W-1:0] in_pitch = select_host ? {PITCH_W{1'b0}} : rq_fields[RQ_PITCH+:PITCH_W];
+  wire [BANK_W-1:0] in_wrap = select_host ? {BANK_W{1'b0}} : rq_fields[BANK_W-1:0];
 
   // beats on the bus and whether the last word sits in the last beat alone
   wire [OFFSET_W-1:0] in_offset = in_addr[OFFSET_W-1:0];
@@ -168,13 +198,28 @@ module bmx_axi_rd_issue (
     if (queue_push) begin
       prio_host_next = !select_host;
     end
+    rq_held_next = rq_present && !(queue_push && !select_host);
+    dq_held_next = dq_present && !(queue_push && select_host);
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       prio_host_reg <= 1'b0;
+      rq_held_reg   <= 1'b0;
+      dq_held_reg   <= 1'b0;
     end else begin
       prio_host_reg <= prio_host_next;
+      rq_held_reg   <= rq_held_next;
+      dq_held_reg   <= dq_held_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rq_held_reg) begin
+      rq_hold_reg <= rq_fields;
+    end
+    if (!dq_held_reg) begin
+      dq_hold_reg <= dq_fields;
     end
   end
 
@@ -431,6 +476,6 @@ module bmx_axi_rd_issue (
     end
   endgenerate
 
-  assign issue_idle = !queue_valid && !(|slot_valid) && !arvalid_reg && (count_flat == {(IDS * COUNT_W) {1'b0}});
+  assign issue_idle = !rq_held_reg && !dq_held_reg && !queue_valid && !(|slot_valid) && !arvalid_reg && (count_flat == {(IDS * COUNT_W) {1'b0}});
 
 endmodule
