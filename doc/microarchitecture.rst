@@ -275,7 +275,8 @@ when every beat of it is buffered, and then offers the beats with no gap.
      - Host: a one-beat completion record, all strobes set. Served ahead of
        data bursts whose address has not been issued.
    * - ``rec_done_valid``, ``rec_done_resp[1:0]``
-     - Record write response
+     - Pulse per record write response, registered like ``wdone_valid`` in
+       the cycle after the B handshake
 
 Compute: sequencer to scratchpad
 --------------------------------

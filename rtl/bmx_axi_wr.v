@@ -355,6 +355,8 @@ module bmx_axi_wr (
   reg wdone_valid_reg;
   reg [JOB_W-1:0] wdone_job_reg;
   reg [`BMX_RESP_W-1:0] wdone_resp_reg;
+  reg rec_done_valid_reg;
+  reg [`BMX_RESP_W-1:0] rec_done_resp_reg;
 
   wire b_rec = border_data[JOB_W];
   wire [JOB_W-1:0] b_job = border_data[JOB_W-1:0];
@@ -377,12 +379,27 @@ module bmx_axi_wr (
     end
   end
 
+  // the record response is registered like the data responses, because a
+  // path from the B channel straight to the host has no budget at this port
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_done_valid_reg <= 1'b0;
+    end else begin
+      rec_done_valid_reg <= b_fire && b_rec;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_fire && b_rec) begin
+      rec_done_resp_reg <= b_resp;
+    end
+  end
+
   assign wdone_valid = rst_n && wdone_valid_reg;
   assign wdone_job = wdone_job_reg;
   assign wdone_resp = wdone_resp_reg;
-  // the record response goes to the host unregistered, a cycle sooner
-  assign rec_done_valid = rst_n && b_fire && b_rec;
-  assign rec_done_resp = b_resp;
+  assign rec_done_valid = rst_n && rec_done_valid_reg;
+  assign rec_done_resp = rec_done_resp_reg;
 
   // bursts of each tag between header and response
   wire [JOBS-1:0] pend_busy;
@@ -413,6 +430,6 @@ module bmx_axi_wr (
   assign write_idle = !hdr_valid && (buf_count_reg == {(BUF_AW + 1) {1'b0}}) &&
       (full_bursts_reg == {(BUF_AW + 1) {1'b0}}) && (rec_state_reg == REC_EMPTY) && !awvalid_reg &&
       !worder_valid && !fetch_valid_reg && !wout_valid && (out_reg == {OUT_W{1'b0}}) &&
-      !wdone_valid_reg;
+      !wdone_valid_reg && !rec_done_valid_reg;
 
 endmodule
