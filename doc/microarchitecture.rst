@@ -216,6 +216,12 @@ A request with a pitch covers several rows only when the rows are contiguous in
 memory and each is exactly ``pitch`` words long. Every burst of one request
 uses one read ID, so a row split at 4 KiB keeps one realignment carry.
 
+The two ports share one request queue, alternating when both have a request.
+Each port has a one-request hold register, and its ready is high whenever that
+register is empty, so ``rq_ready`` and ``dq_ready`` never depend on a valid. A
+request that loses the queue to the other port waits in the hold register, and
+a lone request enters the queue in the cycle it arrives.
+
 Read data and completions: AXI master to units
 ----------------------------------------------
 
