@@ -100,7 +100,7 @@ RING_TAIL write.
 
 | measurement | target | result | make target (test) |
 |---|---|---|---|
-| 32×32×32 INT8, dense layouts, INT32 out, to irq | ≤ 900 cycles | 942 cycles, missed | `make test` (`latency`, known-issues list) |
+| 32×32×32 INT8, dense layouts, INT32 out, to irq | ≤ 900 cycles | 943 cycles, missed | `make test` (`latency`, known-issues list) |
 | INT8, M = N = 512, K = 1,024, BF16 out, to the last irq | ≥ 85% MAC utilization | 98.8% | `make test-perf` (`utilization_bf16`) |
 | E4M3, same shape, BF16 out | ≥ 85% | 98.8% | `make test-perf` (`utilization_e4m3`) |
 | MXFP4, B transposed, same shape, BF16 out, 10% random stalls on every AXI channel | ≥ 80% | 99.1% | `make test-perf` (`utilization_mxfp4`) |
@@ -111,7 +111,7 @@ RING_TAIL write.
 
 ## Known issues
 
-- The 32×32×32 latency target is missed at 942 cycles, after two attempts.
+- The 32×32×32 latency target is missed at 943 cycles, after two attempts.
   The load walker takes one panel row per cycle and issues a coalesced read
   only when the run closes, and walks B after A (about 60 cycles). The
   epilogue hands a burst to the AXI master only once all of its beats are
