@@ -216,6 +216,12 @@ A request with a pitch covers several rows only when the rows are contiguous in
 memory and each is exactly ``pitch`` words long. Every burst of one request
 uses one read ID, so a row split at 4 KiB keeps one realignment carry.
 
+The two ports share one request queue, alternating when both have a request.
+Each port has a one-request hold register, and its ready is high whenever that
+register is empty, so ``rq_ready`` and ``dq_ready`` never depend on a valid. A
+request that loses the queue to the other port waits in the hold register, and
+a lone request enters the queue in the cycle it arrives.
+
 Read data and completions: AXI master to units
 ----------------------------------------------
 
@@ -240,6 +246,11 @@ Read data and completions: AXI master to units
 
 Words of a request to the scratchpad arrive in request order. Requests on
 different IDs interleave word by word.
+
+A beat reaches ``rw_valid`` three cycles after its R handshake, through the
+capture, realignment and byte shift stages. In the capture stage every read ID
+evaluates its own head and cursor step in parallel, and only the results pass
+the 16:1 ID muxes, so the cursor step never follows the muxes.
 
 Writes: epilogue and host to AXI master
 ---------------------------------------
@@ -270,7 +281,8 @@ when every beat of it is buffered, and then offers the beats with no gap.
      - Host: a one-beat completion record, all strobes set. Served ahead of
        data bursts whose address has not been issued.
    * - ``rec_done_valid``, ``rec_done_resp[1:0]``
-     - Record write response
+     - Pulse per record write response, registered like ``wdone_valid`` in
+       the cycle after the B handshake
 
 Compute: sequencer to scratchpad
 --------------------------------
@@ -387,6 +399,14 @@ Each row is drained once its row unit has written the last value of every
 slot of the command. The drain alternates between two row units, so the words
 of rows 2p and 2p+1 interleave. A row's words are emitted in increasing word
 order, and at most two rows are open at a time.
+
+A word reaches ``ep_valid`` three cycles after the drain chooses its read,
+through the macro read, the macro data and a group register. The group
+register holds the OR of the eight row units of its group, so the 32:1 data
+mux is split into an 8:1 mux behind the macros and a 4:1 mux ahead of the
+output. The word passes straight to ``ep_valid`` when the four-entry output
+queue is empty and ``ep_ready`` is high, and enters the queue otherwise. Every
+read is issued only when the queue has room for all words in flight.
 
 .. list-table::
    :header-rows: 1
