@@ -24,8 +24,9 @@ one cycle per event. All units share ``clk`` and the synchronous active-low
 
 The hold rule has one exception. A command or request of a tag that has just
 been poisoned may be withdrawn before its handshake (``rq_valid``,
-``seg_valid``, ``wq_valid``, ``done_valid`` on an abort), and ``job_valid`` is
-withdrawn while an error done is offered or an abort is under way. Receivers
+``seg_valid``, ``done_valid`` on an abort), a burst header of such a tag may
+change into a drop (``wq_drop``), and ``job_valid`` is withdrawn while an error
+done is offered or an abort is under way. Receivers
 never rely on such an offer being held.
 
 Jobs inside the engine carry a two-bit tag. The sequencer gives each accepted
@@ -238,8 +239,14 @@ different IDs interleave word by word.
 Writes: epilogue and host to AXI master
 ---------------------------------------
 
-The epilogue hands complete bursts to the AXI master. It presents a burst only
-when every beat of it is buffered, and then offers the beats with no gap.
+The epilogue hands each beat of C to the AXI master as soon as the beat and
+every beat before it are packed, and gives the burst header once it has taken
+the burst's last beat. The header can therefore reach the master before, with
+or after its beats. Beats and headers come in the same order, and a header
+claims the next ``wq_len`` + 1 beats that no earlier header has claimed. The AXI master's write buffer is the
+only point where a burst waits for all of its beats: the master issues a data
+address only when every beat of the burst is in the buffer, so W data never
+waits on the epilogue and an issued burst can always finish.
 
 .. list-table::
    :header-rows: 1
@@ -251,13 +258,18 @@ when every beat of it is buffered, and then offers the beats with no gap.
    * - ``wq_addr[47:0]``, ``wq_len[3:0]``, ``wq_job[1:0]``
      - 32-byte aligned address, beats minus one, tag. The burst does not
        cross 4 KiB.
+   * - ``wq_drop``
+     - With the header: the burst is not written. The master discards its
+       beats once they are all in the buffer, issues no address for it, and
+       does not count it in ``wr_pending``.
    * - ``wd_valid``, ``wd_ready``
-     - Beat
-   * - ``wd_data[255:0]``, ``wd_strb[31:0]``, ``wd_last``
-     - Beat data, strobes, last beat of the burst
+     - Beat. ``wd_ready`` is low only while the write buffer is full.
+   * - ``wd_data[255:0]``, ``wd_strb[31:0]``
+     - Beat data and strobes
    * - ``wr_pending[3:0]``
-     - Per tag: a header of that tag has been accepted and its response has not
-       arrived. It rises in the cycle after the header handshake.
+     - Per tag: a header of that tag without ``wq_drop`` has been accepted and
+       its response has not arrived. It rises in the cycle after the header
+       handshake.
    * - ``wdone_valid``, ``wdone_job[1:0]``, ``wdone_resp[1:0]``
      - Pulse per data burst response
    * - ``rec_valid``, ``rec_ready``, ``rec_addr[47:0]``, ``rec_data[255:0]``
@@ -265,6 +277,16 @@ when every beat of it is buffered, and then offers the beats with no gap.
        data bursts whose address has not been issued.
    * - ``rec_done_valid``, ``rec_done_resp[1:0]``
      - Record write response
+
+The write buffer holds 32 beats, two bursts of 16. Because beats arrive in
+header order, the oldest burst that has not been issued always fits in the
+buffer, so the buffer cannot fill with beats that wait on each other.
+
+A burst of a poisoned job is dropped rather than written. When the epilogue
+meets a poisoned row while a burst is open, it sends the beats it has handed
+over so far under a header with ``wq_drop`` and skips the rest of the row. A
+header of a job poisoned while it waits in the epilogue is sent with
+``wq_drop`` as well. A header the master has already accepted is written.
 
 Compute: sequencer to scratchpad
 --------------------------------
@@ -447,11 +469,13 @@ column scale of block column c is in vector word c/8 and the bias in word
 Memories
 --------
 
-Besides the memories of the architecture, the epilogue holds a staging
-buffer of 256 beats (two 128 × 288 RAMs, about 9 KiB) so that two rows of a
-1 × 16 FP32 block can be packed at once, two 2 KiB vector RAMs for column
-scales and biases, and the 8 KiB C-input ring. The AXI master holds a write
-buffer of 32 beats.
+Besides the memories of the architecture, the epilogue holds a reorder
+buffer of 256 beats (two 128 × 288 RAMs, about 9 KiB), two 2 KiB vector RAMs
+for column scales and biases, and the 8 KiB C-input ring. Each row reserves its
+beats in the reorder buffer before its first word is converted, so two rows of
+a 1 × 16 FP32 block can be packed at once, and each beat leaves it in address
+order as soon as the beats before it are present. The AXI master holds a
+write buffer of 32 beats.
 
 Every RAM is reached through ``bmx_ram_sp`` (single port, one-cycle read) or
 ``bmx_ram_1r1w`` (one read and one write port, one-cycle read). Flip-flop queues

@@ -26,11 +26,11 @@ module bmx_axi_wr (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [            3:0] wq_len,
     input  wire [ `BMX_JOB_W-1:0] wq_job,
+    input  wire                   wq_drop,
     input  wire                   wd_valid,
     output wire                   wd_ready,
     input  wire [`BMX_DATA_W-1:0] wd_data,
     input  wire [`BMX_STRB_W-1:0] wd_strb,
-    input  wire                   wd_last,
     output wire [  `BMX_JOBS-1:0] wr_pending,
     output wire                   wdone_valid,
     output wire [ `BMX_JOB_W-1:0] wdone_job,
@@ -59,7 +59,8 @@ module bmx_axi_wr (
   localparam BUF_BEATS = 32;
   localparam BUF_AW = 5;
   localparam BUF_W = STRB_W + DATA_W;
-  localparam HDR_W = BEAT_ADDR_W + LEN_W + JOB_W;
+  localparam HDR_W = BEAT_ADDR_W + LEN_W + JOB_W + 1;
+  localparam ORDER_W = LEN_W + 2;
   localparam HDR_DEPTH = 8;
   localparam OUT_MAX = `BMX_WR_BURSTS;
   localparam OUT_W = 4;
@@ -92,22 +93,27 @@ module bmx_axi_wr (
       .flush  (1'b0),
       .s_valid(wq_valid && rst_n),
       .s_ready(hdr_ready),
-      .s_data ({wq_addr[`BMX_ADDR_W-1:OFFSET_W], wq_len, wq_job}),
+      .s_data ({wq_addr[`BMX_ADDR_W-1:OFFSET_W], wq_len, wq_job, wq_drop}),
       .m_valid(hdr_valid),
       .m_ready(hdr_pop),
       .m_data (hdr_data),
       .level  (hdr_level)
   );
 
-  // beat buffer
+  wire [BEAT_ADDR_W-1:0] hdr_addr = hdr_data[HDR_W-1-:BEAT_ADDR_W];
+  wire [LEN_W-1:0] hdr_len = hdr_data[JOB_W+1+:LEN_W];
+  wire [JOB_W-1:0] hdr_job = hdr_data[1+:JOB_W];
+  wire hdr_drop = hdr_data[0];
+
+  // beat buffer, and the beats in it that no header has claimed yet
   reg [BUF_AW-1:0] buf_wr_ptr_reg;
   reg [BUF_AW-1:0] buf_wr_ptr_next;
   reg [BUF_AW-1:0] buf_rd_ptr_reg;
   reg [BUF_AW-1:0] buf_rd_ptr_next;
-  reg [  BUF_AW:0] buf_count_reg;
-  reg [  BUF_AW:0] buf_count_next;
-  reg [  BUF_AW:0] full_bursts_reg;
-  reg [  BUF_AW:0] full_bursts_next;
+  reg [BUF_AW:0] buf_count_reg;
+  reg [BUF_AW:0] buf_count_next;
+  reg [BUF_AW:0] unclaimed_reg;
+  reg [BUF_AW:0] unclaimed_next;
 
   assign wd_ready = rst_n && (buf_count_reg != BUF_BEATS[BUF_AW:0]);
   wire beat_in = wd_valid && wd_ready;
@@ -138,7 +144,8 @@ module bmx_axi_wr (
   assign rec_ready = rst_n && (rec_state_reg == REC_EMPTY);
   wire rec_in = rec_valid && rec_ready;
 
-  // address issue, records ahead of held data bursts
+  // address issue, records ahead of held data bursts; a burst is held until
+  // every beat of it is in the buffer
   reg awvalid_reg;
   reg awvalid_next;
   reg [BEAT_ADDR_W-1:0] awaddr_reg;
@@ -153,25 +160,26 @@ module bmx_axi_wr (
   wire rec_direct;
   wire aw_free = !awvalid_reg || m_axi_awready;
   wire aw_room = (out_reg != OUT_MAX[OUT_W-1:0]);
-  wire issue_rec = aw_free && aw_room && rec_ask;
-  wire issue_data = aw_free && aw_room && !rec_ask && hdr_valid &&
-      (full_bursts_reg != {(BUF_AW + 1) {1'b0}});
+  wire worder_ready;
+  wire issue_rec = aw_free && aw_room && worder_ready && rec_ask;
+  wire [LEN_W:0] hdr_beats = {1'b0, hdr_len} + 1'b1;
+  // a beat arriving now counts, since the fetch reads it a cycle later at the earliest
+  wire [BUF_AW:0] unclaimed_now = unclaimed_reg + {{BUF_AW{1'b0}}, beat_in};
+  wire hdr_whole = hdr_valid && (unclaimed_now >= {1'b0, hdr_beats});
+  wire issue_data = aw_free && aw_room && worder_ready && !rec_ask && hdr_whole && !hdr_drop;
+  wire drop_data = worder_ready && !rec_ask && hdr_whole && hdr_drop;
   wire issue = issue_rec || issue_data;
-  assign hdr_pop = issue_data;
-
-  wire [BEAT_ADDR_W-1:0] hdr_addr = hdr_data[HDR_W-1-:BEAT_ADDR_W];
-  wire [LEN_W-1:0] hdr_len = hdr_data[JOB_W+:LEN_W];
-  wire [JOB_W-1:0] hdr_job = hdr_data[JOB_W-1:0];
+  assign hdr_pop = issue_data || drop_data;
 
   // write data order and response order
   wire worder_valid;
   wire worder_pop;
-  wire [LEN_W:0] worder_data;
+  wire [ORDER_W-1:0] worder_data;
   wire [JOB_W:0] border_data;
 
-  // both queues hold at most the outstanding bursts, the checker watches them
+  // both queues hold at most the outstanding bursts and dropped ones, the
+  // checker watches them
   /* verilator lint_off UNUSEDSIGNAL */
-  wire worder_ready;
   wire [3:0] worder_level;
   wire border_valid;
   wire border_ready;
@@ -180,16 +188,16 @@ module bmx_axi_wr (
   wire b_fire = m_axi_bvalid && m_axi_bready;
 
   bmx_fifo #(
-      .WIDTH(LEN_W + 1),
+      .WIDTH(ORDER_W),
       .DEPTH(OUT_MAX),
       .PTR_W(3)
   ) u_worder (
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (1'b0),
-      .s_valid(issue && !rec_direct),
+      .s_valid((issue && !rec_direct) || drop_data),
       .s_ready(worder_ready),
-      .s_data ({issue_rec, issue_rec ? {LEN_W{1'b0}} : hdr_len}),
+      .s_data ({issue_rec, drop_data, issue_rec ? {LEN_W{1'b0}} : hdr_len}),
       .m_valid(worder_valid),
       .m_ready(worder_pop),
       .m_data (worder_data),
@@ -222,13 +230,14 @@ module bmx_axi_wr (
 
   wire [2:0] wout_level;
   wire wout_ready;
-  wire worder_rec = worder_data[LEN_W];
+  wire worder_rec = worder_data[LEN_W+1];
+  wire worder_drop = worder_data[LEN_W];
 
   // an issued record with no data beat ahead of it goes straight to the write data queue
   assign rec_direct = issue_rec && !worder_valid && !fetch_valid_reg && wout_ready;
   wire [DATA_W-1:0] rec_beat = rec_in ? rec_data : rec_data_reg;
   wire [LEN_W-1:0] worder_len = worder_data[LEN_W-1:0];
-  wire fetch = worder_valid && (({1'b0, wout_level} + {3'd0, fetch_valid_reg}) < 4'd4);
+  wire fetch = worder_valid && (worder_drop || (({1'b0, wout_level} + {3'd0, fetch_valid_reg}) < 4'd4));
   wire fetch_last = worder_rec || (fetch_beat_reg == worder_len);
 
   assign buf_read   = fetch && !worder_rec;
@@ -261,8 +270,8 @@ module bmx_axi_wr (
     buf_wr_ptr_next = buf_wr_ptr_reg + {{(BUF_AW - 1) {1'b0}}, beat_in};
     buf_rd_ptr_next = buf_rd_ptr_reg + {{(BUF_AW - 1) {1'b0}}, buf_read};
     buf_count_next = buf_count_reg + {{BUF_AW{1'b0}}, beat_in} - {{BUF_AW{1'b0}}, buf_read};
-    full_bursts_next = full_bursts_reg + {{BUF_AW{1'b0}}, beat_in && wd_last} -
-        {{BUF_AW{1'b0}}, issue_data};
+    unclaimed_next = unclaimed_now -
+        ((issue_data || drop_data) ? {{(BUF_AW - LEN_W) {1'b0}}, hdr_beats} : {(BUF_AW + 1) {1'b0}});
 
     fetch_beat_next = fetch_beat_reg;
     if (buf_read) begin
@@ -313,7 +322,7 @@ module bmx_axi_wr (
       buf_wr_ptr_reg <= {BUF_AW{1'b0}};
       buf_rd_ptr_reg <= {BUF_AW{1'b0}};
       buf_count_reg <= {(BUF_AW + 1) {1'b0}};
-      full_bursts_reg <= {(BUF_AW + 1) {1'b0}};
+      unclaimed_reg <= {(BUF_AW + 1) {1'b0}};
       fetch_beat_reg <= {LEN_W{1'b0}};
       fetch_valid_reg <= 1'b0;
       rec_state_reg <= REC_EMPTY;
@@ -323,9 +332,9 @@ module bmx_axi_wr (
       buf_wr_ptr_reg <= buf_wr_ptr_next;
       buf_rd_ptr_reg <= buf_rd_ptr_next;
       buf_count_reg <= buf_count_next;
-      full_bursts_reg <= full_bursts_next;
+      unclaimed_reg <= unclaimed_next;
       fetch_beat_reg <= fetch_beat_next;
-      fetch_valid_reg <= fetch;
+      fetch_valid_reg <= fetch && !worder_drop;
       rec_state_reg <= rec_state_next;
       awvalid_reg <= awvalid_next;
       out_reg <= out_next;
@@ -391,7 +400,7 @@ module bmx_axi_wr (
   generate
     for (g = 0; g < JOBS; g = g + 1) begin : g_pend
       reg [PEND_W-1:0] count_reg;
-      wire up = hdr_push && (wq_job == g);
+      wire up = hdr_push && !wq_drop && (wq_job == g);
       wire down = b_fire && !b_rec && (b_job == g);
       wire [PEND_W-1:0] count_next = count_reg + {{(PEND_W - 1) {1'b0}}, up} -
           {{(PEND_W - 1) {1'b0}}, down};
@@ -411,7 +420,7 @@ module bmx_axi_wr (
   assign wr_pending = pend_busy;
 
   assign write_idle = !hdr_valid && (buf_count_reg == {(BUF_AW + 1) {1'b0}}) &&
-      (full_bursts_reg == {(BUF_AW + 1) {1'b0}}) && (rec_state_reg == REC_EMPTY) && !awvalid_reg &&
+      (unclaimed_reg == {(BUF_AW + 1) {1'b0}}) && (rec_state_reg == REC_EMPTY) && !awvalid_reg &&
       !worder_valid && !fetch_valid_reg && !wout_valid && (out_reg == {OUT_W{1'b0}}) &&
       !wdone_valid_reg;
 

@@ -32,11 +32,11 @@ module bmx_epi_burst (
     output wire [`BMX_ADDR_W-1:0] wq_addr,
     output wire [            3:0] wq_len,
     output wire [ `BMX_JOB_W-1:0] wq_job,
+    output wire                   wq_drop,
     output wire                   wd_valid,
     input  wire                   wd_ready,
     output wire [`BMX_DATA_W-1:0] wd_data,
     output wire [`BMX_STRB_W-1:0] wd_strb,
-    output wire                   wd_last,
 
     output wire                  st_done,
     output wire [`BMX_JOB_W-1:0] st_done_job,
@@ -54,16 +54,16 @@ module bmx_epi_burst (
   localparam BANK_AW = 7;
   localparam ENTRY_W = DATA_W + STRB_W;
   localparam ROW_W = JOB_W + BEAT_W + 7 + 1 + 1;
-  localparam HEAD_W = 1 + BEAT_W + 8 + JOB_W + 1;
-  localparam DATA_Q_W = 1 + 8;
-  localparam OUT_W = ENTRY_W + 1;
-  localparam [4:0] MAX_BEATS = 5'd16;
+  localparam LEN_W = 4;
+  localparam HEAD_W = 1 + BEAT_W + LEN_W + JOB_W + 1;
+  localparam OUT_DEPTH = 4;
+  localparam [LEN_W-1:0] LEN_MAX = 4'd15;
   localparam [6:0] PAGE_LAST = 7'h7F;
 
-  // staging space
+  // staging space, freed as the walker passes each slot
   reg  [SLOT_W:0] alloc_reg;
-  reg  [SLOT_W:0] read_ptr_reg;
-  wire [SLOT_W:0] used = alloc_reg - read_ptr_reg;
+  reg  [SLOT_W:0] walk_ptr_reg;
+  wire [SLOT_W:0] used = alloc_reg - walk_ptr_reg;
   wire [SLOT_W:0] space = SLOTS[SLOT_W:0] - used;
 
   wire            row_fifo_ready;
@@ -116,7 +116,8 @@ module bmx_epi_burst (
   // beats present in staging
   reg [SLOTS-1:0] present_reg;
 
-  // burst walker
+  // walker: each beat leaves for the port as soon as it and every beat before
+  // it are staged, and a header follows the last beat of its burst
   reg row_active_reg;
   reg [JOB_W-1:0] row_job_reg;
   reg [BEAT_W-1:0] row_addr_reg;
@@ -124,30 +125,38 @@ module bmx_epi_burst (
   reg row_last_reg;
   reg open_reg;
   reg [BEAT_W-1:0] open_addr_reg;
-  reg [4:0] open_len_reg;
-  reg [SLOT_W-1:0] walk_slot_reg;
+  reg [LEN_W-1:0] open_len_reg;
+  reg read_pending_reg;
+  reg read_bank_reg;
 
+  wire [2:0] out_level;
+  wire credit = ({1'b0, out_level} + {3'd0, read_pending_reg}) < OUT_DEPTH;
   wire head_ready;
+  wire [SLOT_W-1:0] walk_slot = walk_ptr_reg[SLOT_W-1:0];
   wire row_poisoned = row_active_reg && poison[row_job_reg];
-  wire walk_drop = row_poisoned && head_ready;
-  wire walk_take = row_active_reg && !row_poisoned && head_ready && present_reg[walk_slot_reg];
+
+  // a poisoned row hands its open burst back as a drop, then skips its slots
+  wire walk_drop = row_poisoned && (!open_reg || head_ready);
+  wire walk_take = row_active_reg && !row_poisoned && head_ready && credit &&
+      present_reg[walk_slot];
+  wire walk_step = walk_drop || walk_take;
   wire row_end = (row_left_reg == 7'd1);
   wire merge_next = !row_last_reg && next_valid && next_merge;
-  wire [4:0] take_len = open_reg ? (open_len_reg + 5'd1) : 5'd1;
+  wire [LEN_W-1:0] take_len = open_reg ? (open_len_reg + 4'd1) : 4'd0;
   wire [BEAT_W-1:0] take_start = open_reg ? open_addr_reg : row_addr_reg;
-  wire              take_close = (take_len == MAX_BEATS) || (row_addr_reg[6:0] == PAGE_LAST) ||
+  wire take_close = (take_len == LEN_MAX) || (row_addr_reg[6:0] == PAGE_LAST) ||
       (row_end && !merge_next);
-  wire row_done = walk_drop || (walk_take && row_end);
+  wire row_done = walk_step && row_end;
   wire row_load = next_valid && (!row_active_reg || row_done);
-  wire [7:0] drop_count = (open_reg ? {3'd0, open_len_reg} : 8'd0) + {1'b0, row_left_reg};
 
   assign next_pop = row_load;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      row_active_reg <= 1'b0;
-      open_reg       <= 1'b0;
-      walk_slot_reg  <= {SLOT_W{1'b0}};
+      row_active_reg   <= 1'b0;
+      open_reg         <= 1'b0;
+      walk_ptr_reg     <= {(SLOT_W + 1) {1'b0}};
+      read_pending_reg <= 1'b0;
     end else begin
       if (row_load) begin
         row_active_reg <= 1'b1;
@@ -155,12 +164,14 @@ module bmx_epi_burst (
         row_active_reg <= 1'b0;
       end
       if (walk_drop) begin
-        open_reg      <= 1'b0;
-        walk_slot_reg <= walk_slot_reg + {1'b0, row_left_reg};
+        open_reg <= 1'b0;
       end else if (walk_take) begin
-        open_reg      <= !take_close;
-        walk_slot_reg <= walk_slot_reg + 1'b1;
+        open_reg <= !take_close;
       end
+      if (walk_step) begin
+        walk_ptr_reg <= walk_ptr_reg + 1'b1;
+      end
+      read_pending_reg <= walk_take;
     end
   end
 
@@ -170,7 +181,7 @@ module bmx_epi_burst (
       row_addr_reg <= next_addr;
       row_left_reg <= next_beats;
       row_last_reg <= next_last;
-    end else if (walk_take) begin
+    end else if (walk_step) begin
       row_addr_reg <= row_addr_reg + 1'b1;
       row_left_reg <= row_left_reg - 1'b1;
     end
@@ -178,12 +189,16 @@ module bmx_epi_burst (
       open_addr_reg <= take_start;
       open_len_reg  <= take_len;
     end
+    if (walk_take) begin
+      read_bank_reg <= walk_slot[0];
+    end
   end
 
-  // burst headers and drops in staging order
-  wire head_push = walk_drop || (walk_take && take_close);
-  wire [HEAD_W-1:0] head_in = walk_drop ? {1'b1, take_start, drop_count, row_job_reg, 1'b0} :
-      {1'b0, take_start, 3'd0, take_len, row_job_reg, row_end && row_last_reg};
+  // burst headers in staging order
+  wire drop_push = walk_drop && open_reg;
+  wire head_push = drop_push || (walk_take && take_close);
+  wire [HEAD_W-1:0] head_in = drop_push ? {1'b1, open_addr_reg, open_len_reg, row_job_reg, 1'b0} :
+      {1'b0, take_start, take_len, row_job_reg, row_end && row_last_reg};
   wire head_valid;
   wire head_pop;
   wire [HEAD_W-1:0] head_data;
@@ -210,18 +225,17 @@ module bmx_epi_burst (
 
   wire              head_drop;
   wire [BEAT_W-1:0] head_addr;
-  wire [       7:0] head_count;
+  wire [ LEN_W-1:0] head_len;
   wire [ JOB_W-1:0] head_job;
   wire              head_store_last;
 
-  assign {head_drop, head_addr, head_count, head_job, head_store_last} = head_data;
+  assign {head_drop, head_addr, head_len, head_job, head_store_last} = head_data;
 
-  wire data_q_ready;
-  wire head_discard = head_valid && (head_drop || poison[head_job]);
-  wire head_offer = head_valid && !head_discard && data_q_ready;
-  wire head_accept = head_offer && wq_ready;
+  // the beats of a header are already on their way, so a header of a job
+  // poisoned meanwhile is handed over as a drop rather than discarded
+  wire head_discard = head_drop || poison[head_job];
 
-  assign head_pop = (head_discard && data_q_ready) || head_accept;
+  assign head_pop = head_valid && wq_ready;
 
   reg             done_reg;
   reg [JOB_W-1:0] done_job_reg;
@@ -230,90 +244,18 @@ module bmx_epi_burst (
     if (!rst_n || flush) begin
       done_reg <= 1'b0;
     end else begin
-      done_reg <= head_accept && head_store_last;
+      done_reg <= head_pop && !head_discard && head_store_last;
     end
   end
 
   always @(posedge clk) begin
-    if (head_accept) begin
+    if (head_pop) begin
       done_job_reg <= head_job;
-    end
-  end
-
-  // beats released to the port or dropped
-  wire                data_valid;
-  wire                data_pop;
-  wire [DATA_Q_W-1:0] data_entry;
-
-  bmx_fifo #(
-      .WIDTH(DATA_Q_W),
-      .DEPTH(4),
-      .PTR_W(2)
-  ) u_data_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (flush),
-      .s_valid(head_pop),
-      .s_ready(data_q_ready),
-      .s_data ({head_discard, head_count}),
-      .m_valid(data_valid),
-      .m_ready(data_pop),
-      .m_data (data_entry),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // occupancy is not needed
-      .level  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // beat sender
-  reg        send_active_reg;
-  reg        send_drop_reg;
-  reg  [7:0] send_left_reg;
-  reg        read_pending_reg;
-  reg        read_bank_reg;
-  reg        read_last_reg;
-
-  wire [2:0] out_level;
-  wire       credit = ({1'b0, out_level} + {3'd0, read_pending_reg}) < 4'd4;
-  wire       send_step = send_active_reg && (send_drop_reg || credit);
-  wire       send_read = send_step && !send_drop_reg;
-  wire       send_end = send_step && (send_left_reg == 8'd1);
-
-  assign data_pop = data_valid && (!send_active_reg || send_end);
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      send_active_reg  <= 1'b0;
-      read_ptr_reg     <= {(SLOT_W + 1) {1'b0}};
-      read_pending_reg <= 1'b0;
-    end else begin
-      if (data_pop) begin
-        send_active_reg <= 1'b1;
-      end else if (send_end) begin
-        send_active_reg <= 1'b0;
-      end
-      if (send_step) begin
-        read_ptr_reg <= read_ptr_reg + 1'b1;
-      end
-      read_pending_reg <= send_read;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (data_pop) begin
-      {send_drop_reg, send_left_reg} <= data_entry;
-    end else if (send_step) begin
-      send_left_reg <= send_left_reg - 1'b1;
-    end
-    if (send_read) begin
-      read_bank_reg <= read_ptr_reg[0];
-      read_last_reg <= (send_left_reg == 8'd1);
     end
   end
 
   // presence of each staged beat
   wire [SLOT_W-1:0] second_slot = first_slot + 1'b1;
-  wire [SLOT_W-1:0] read_slot = read_ptr_reg[SLOT_W-1:0];
   integer s;
 
   always @(posedge clk) begin
@@ -324,7 +266,7 @@ module bmx_epi_burst (
         if ((first_en && (first_slot == s[SLOT_W-1:0])) ||
             (second_en && (second_slot == s[SLOT_W-1:0]))) begin
           present_reg[s] <= 1'b1;
-        end else if (send_step && (read_slot == s[SLOT_W-1:0])) begin
+        end else if (walk_step && (walk_slot == s[SLOT_W-1:0])) begin
           present_reg[s] <= 1'b0;
         end
       end
@@ -351,8 +293,8 @@ module bmx_epi_burst (
       .wr_en  (even_en),
       .wr_addr(even_addr),
       .wr_data(even_from_first ? first_entry : second_entry),
-      .rd_en  (send_read && !read_ptr_reg[0]),
-      .rd_addr(read_ptr_reg[SLOT_W-1:1]),
+      .rd_en  (walk_take && !walk_slot[0]),
+      .rd_addr(walk_slot[SLOT_W-1:1]),
       .rd_data(even_rd_data)
   );
 
@@ -365,18 +307,18 @@ module bmx_epi_burst (
       .wr_en  (odd_en),
       .wr_addr(odd_addr),
       .wr_data(even_from_first ? second_entry : first_entry),
-      .rd_en  (send_read && read_ptr_reg[0]),
-      .rd_addr(read_ptr_reg[SLOT_W-1:1]),
+      .rd_en  (walk_take && walk_slot[0]),
+      .rd_addr(walk_slot[SLOT_W-1:1]),
       .rd_data(odd_rd_data)
   );
 
   // beat output queue
-  wire [  OUT_W-1:0] out_data;
+  wire [ENTRY_W-1:0] out_data;
   wire [ENTRY_W-1:0] read_entry = read_bank_reg ? odd_rd_data : even_rd_data;
 
   bmx_fifo #(
-      .WIDTH(OUT_W),
-      .DEPTH(4),
+      .WIDTH(ENTRY_W),
+      .DEPTH(OUT_DEPTH),
       .PTR_W(2)
   ) u_out_fifo (
       .clk    (clk),
@@ -387,23 +329,24 @@ module bmx_epi_burst (
       // reads are issued against the level, so there is always room
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .s_data ({read_last_reg, read_entry}),
+      .s_data (read_entry),
       .m_valid(wd_valid),
       .m_ready(wd_ready),
       .m_data (out_data),
       .level  (out_level)
   );
 
-  assign {wd_last, wd_strb, wd_data} = out_data;
+  assign {wd_strb, wd_data} = out_data;
 
-  assign wq_valid = head_offer;
+  assign wq_valid = head_valid;
   assign wq_addr = {head_addr, 5'd0};
-  assign wq_len = head_count[3:0] - 4'd1;
+  assign wq_len = head_len;
   assign wq_job = head_job;
+  assign wq_drop = head_discard;
   assign st_done = done_reg;
   assign st_done_job = done_job_reg;
 
-  assign burst_idle = !next_valid && !row_active_reg && !open_reg && !head_valid && !data_valid &&
-      !send_active_reg && !read_pending_reg && !wd_valid && (used == {(SLOT_W + 1) {1'b0}});
+  assign burst_idle = !next_valid && !row_active_reg && !open_reg && !head_valid &&
+      !read_pending_reg && !wd_valid && (used == {(SLOT_W + 1) {1'b0}});
 
 endmodule

@@ -173,7 +173,7 @@ module bmx_top (
   wire                        wd_ready;
   wire [     `BMX_DATA_W-1:0] wd_data;
   wire [     `BMX_STRB_W-1:0] wd_strb;
-  wire                        wd_last;
+  wire                        wq_drop;
   wire [       `BMX_JOBS-1:0] wr_pending;
   wire                        wdone_valid;
   wire [      `BMX_JOB_W-1:0] wdone_job;
@@ -505,11 +505,11 @@ module bmx_top (
       .wq_addr       (wq_addr),
       .wq_len        (wq_len),
       .wq_job        (wq_job),
+      .wq_drop       (wq_drop),
       .wd_valid      (wd_valid),
       .wd_ready      (wd_ready),
       .wd_data       (wd_data),
       .wd_strb       (wd_strb),
-      .wd_last       (wd_last),
       .wr_pending    (wr_pending),
       .wdone_valid   (wdone_valid),
       .wdone_job     (wdone_job),
@@ -661,11 +661,11 @@ module bmx_top (
       .wq_addr       (wq_addr),
       .wq_len        (wq_len),
       .wq_job        (wq_job),
+      .wq_drop       (wq_drop),
       .wd_valid      (wd_valid),
       .wd_ready      (wd_ready),
       .wd_data       (wd_data),
       .wd_strb       (wd_strb),
-      .wd_last       (wd_last),
       .st_done       (st_done),
       .st_done_job   (st_done_job),
       .epi_idle      (epi_idle)

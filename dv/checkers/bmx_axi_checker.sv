@@ -61,9 +61,9 @@ module bmx_axi_checker (
     input logic [`BMX_ADDR_W-1:0] wq_addr,
     input logic [            3:0] wq_len,
     input logic [ `BMX_JOB_W-1:0] wq_job,
+    input logic                   wq_drop,
     input logic                   wd_valid,
     input logic                   wd_ready,
-    input logic                   wd_last,
     input logic [  `BMX_JOBS-1:0] wr_pending,
     input logic                   wdone_valid,
     input logic                   rec_valid,
@@ -260,11 +260,64 @@ module bmx_axi_checker (
   a_write_limit :
   assert property (@(posedge clk) disable iff (!rst_n) write_out <= `BMX_WR_BURSTS);
 
-  // pending flag follows the header
+  // pending flag follows the header of a burst that is written
   a_wr_pending_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_valid && wq_ready |=> wr_pending[$past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wq_valid && wq_ready && !wq_drop |=> wr_pending[$past(
       wq_job
   )]);
+
+  // a data address is issued, or a dropped burst is discarded, only once every
+  // beat of it has entered the buffer, the last one at the latest in the same
+  // cycle (the address leaves a cycle later); beats and headers are counted
+  // here from the ports, apart from the two issue events
+  int beats_in;
+  int beats_out;
+  int beats_claimed;
+  int beats_headed;
+  int header_beats  [$];
+  bit header_drops  [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beats_in      <= 0;
+      beats_out     <= 0;
+      beats_claimed <= 0;
+      beats_headed  <= 0;
+      header_beats.delete();
+      header_drops.delete();
+    end else begin
+      if (wd_valid && wd_ready) beats_in <= beats_in + 1;
+      if (u_wr.buf_read) beats_out <= beats_out + 1;
+      if (wq_valid && wq_ready) begin
+        beats_headed <= beats_headed + int'(wq_len) + 1;
+        header_beats.push_back(int'(wq_len) + 1);
+        header_drops.push_back(wq_drop);
+      end
+      if (u_wr.issue_data || u_wr.drop_data) begin
+        if (header_beats.size() == 0) begin
+          $error("axi: burst issued with no header");
+        end else begin
+          assert (beats_claimed + header_beats[0] <= beats_in + ((wd_valid && wd_ready) ? 1 : 0))
+          else
+            $error(
+                "axi: burst of %0d beats leaves with %0d of them buffered",
+                header_beats[0],
+                beats_in - beats_claimed
+            );
+          assert (header_drops[0] == u_wr.drop_data)
+          else $error("axi: drop flag lost between header and issue");
+          beats_claimed <= beats_claimed + header_beats[0];
+          void'(header_beats.pop_front());
+          void'(header_drops.pop_front());
+        end
+      end
+    end
+  end
+
+  // the buffer never holds more beats than it has
+  a_buffer_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_in - beats_out <= 32);
 
   // internal queues
   for (genvar g = 0; g < IDS; g++) begin : g_ctx
@@ -323,10 +376,8 @@ module bmx_axi_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       u_wr.buf_read |-> u_wr.buf_count_reg != 6'd0);
 
-  // a data address goes out only with its whole burst buffered
-  a_full_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_wr.issue_data |-> u_wr.full_bursts_reg != 6'd0);
+  a_buffer_claim :
+  assert property (@(posedge clk) disable iff (!rst_n) u_wr.unclaimed_reg <= u_wr.buf_count_reg);
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -346,8 +397,12 @@ module bmx_axi_checker (
   c_write_full :
   cover property (@(posedge clk) disable iff (!rst_n) write_out == `BMX_WR_BURSTS);
   c_record_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) u_wr.issue_rec && u_wr.hdr_whole);
+  c_beats_ahead :
   cover property (@(posedge clk) disable iff (!rst_n)
-      u_wr.issue_rec && u_wr.hdr_valid && u_wr.full_bursts_reg != 6'd0);
+      wq_valid && wq_ready && beats_in >= beats_headed + int'(wq_len) + 1);
+  c_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) u_wr.drop_data);
 
 endmodule
 

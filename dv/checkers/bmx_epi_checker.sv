@@ -14,14 +14,15 @@ module bmx_epi_checker (
     input wire [`BMX_ADDR_W-1:0] wq_addr,
     input wire [            3:0] wq_len,
     input wire [ `BMX_JOB_W-1:0] wq_job,
+    input wire                   wq_drop,
     input wire                   wd_valid,
     input wire                   wd_ready,
     input wire [`BMX_DATA_W-1:0] wd_data,
     input wire [`BMX_STRB_W-1:0] wd_strb,
-    input wire                   wd_last,
     input wire                   st_done,
     input wire                   epi_idle,
     input wire                   word_use,
+    input wire                   walk_take,
     input wire                   word_job_match,
     input wire                   first_en,
     input wire                   first_present,
@@ -48,6 +49,8 @@ module bmx_epi_checker (
       wq_len
   ) && $stable(
       wq_job
+  ) && $stable(
+      wq_drop
   ));
   a_wq_aligned :
   assert property (wq_valid |-> wq_addr[4:0] == 5'd0);
@@ -56,30 +59,32 @@ module bmx_epi_checker (
 
   // beats leave in order once offered
   a_wd_hold :
-  assert property (wd_valid && !wd_ready |=> wd_valid && $stable(
-      wd_data
-  ) && $stable(
-      wd_strb
-  ) && $stable(
-      wd_last
-  ));
+  assert property (wd_valid && !wd_ready |=> wd_valid && $stable(wd_data) && $stable(wd_strb));
   a_wd_strobe :
   assert property (wd_valid |-> wd_strb != {`BMX_STRB_W{1'b0}});
 
-  // beats after accepted headers only
-  int headers;
-  int lasts;
+  // every beat handed over is claimed by exactly one later header, and no
+  // header claims a beat that has not been taken from staging
+  int taken;
+  int sent;
+  int claimed;
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      headers <= 0;
-      lasts   <= 0;
+      taken   <= 0;
+      sent    <= 0;
+      claimed <= 0;
     end else begin
-      headers <= headers + ((wq_valid && wq_ready) ? 1 : 0);
-      lasts   <= lasts + ((wd_valid && wd_ready && wd_last) ? 1 : 0);
+      taken   <= taken + (walk_take ? 1 : 0);
+      sent    <= sent + ((wd_valid && wd_ready) ? 1 : 0);
+      claimed <= claimed + ((wq_valid && wq_ready) ? int'(wq_len) + 1 : 0);
     end
   end
-  a_beat_after_header :
-  assert property (wd_valid |-> headers > lasts);
+  a_claim_taken :
+  assert property (wq_valid |-> claimed + int'(wq_len) + 1 <= taken);
+  a_sent_taken :
+  assert property (sent <= taken);
+  a_idle_claimed :
+  assert property (epi_idle |-> claimed == sent && sent == taken);
 
   // staging
   a_word_job :
@@ -110,41 +115,46 @@ module bmx_epi_checker (
   cover property (wq_valid && wq_ready && (wq_len == 4'd15));
   c_done :
   cover property (st_done);
+  c_drop :
+  cover property (wq_valid && wq_ready && wq_drop);
+  c_header_late :
+  cover property (wq_valid && wq_ready && !wq_drop && claimed + int'(wq_len) + 1 <= sent);
   c_c_wait :
   cover property (c_wait);
 
 endmodule
 
 bind bmx_epi bmx_epi_checker u_epi_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .poison         (poison),
-    .flush          (flush),
-    .ep_valid       (ep_valid),
-    .ep_ready       (ep_ready),
-    .seg_valid      (seg_valid),
-    .seg_ready      (seg_ready),
-    .wq_valid       (wq_valid),
-    .wq_ready       (wq_ready),
-    .wq_addr        (wq_addr),
-    .wq_len         (wq_len),
-    .wq_job         (wq_job),
-    .wd_valid       (wd_valid),
-    .wd_ready       (wd_ready),
-    .wd_data        (wd_data),
-    .wd_strb        (wd_strb),
-    .wd_last        (wd_last),
-    .st_done        (st_done),
-    .epi_idle       (epi_idle),
-    .word_use       (word_use),
-    .word_job_match (ctx_job_reg[wh_ctx] == wh_job),
-    .first_en       (u_burst.first_en),
-    .first_present  (u_burst.present_reg[u_burst.first_slot]),
-    .second_en      (u_burst.second_en),
-    .second_present (u_burst.present_reg[u_burst.second_slot]),
-    .free_beats     (free_beats),
-    .ring_write     (ring_write),
+    .clk(clk),
+    .rst_n(rst_n),
+    .poison(poison),
+    .flush(flush),
+    .ep_valid(ep_valid),
+    .ep_ready(ep_ready),
+    .seg_valid(seg_valid),
+    .seg_ready(seg_ready),
+    .wq_valid(wq_valid),
+    .wq_ready(wq_ready),
+    .wq_addr(wq_addr),
+    .wq_len(wq_len),
+    .wq_job(wq_job),
+    .wq_drop(wq_drop),
+    .wd_valid(wd_valid),
+    .wd_ready(wd_ready),
+    .wd_data(wd_data),
+    .wd_strb(wd_strb),
+    .st_done(st_done),
+    .epi_idle(epi_idle),
+    .word_use(word_use),
+    .walk_take(u_burst.walk_take),
+    .word_job_match(ctx_job_reg[wh_ctx] == wh_job),
+    .first_en(u_burst.first_en),
+    .first_present(u_burst.present_reg[u_burst.first_slot]),
+    .second_en(u_burst.second_en),
+    .second_present(u_burst.present_reg[u_burst.second_slot]),
+    .free_beats(free_beats),
+    .ring_write(ring_write),
     .ring_write_live(ring_valid_reg[rw_addr[7:0]]),
-    .c_wait         (word_valid && ctx_active_reg[wh_ctx] && !wh_c_ready),
-    .vector_count   (vector_count_reg)
+    .c_wait(word_valid && ctx_active_reg[wh_ctx] && !wh_c_ready),
+    .vector_count(vector_count_reg)
 );

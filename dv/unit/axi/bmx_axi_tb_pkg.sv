@@ -71,6 +71,8 @@ package bmx_axi_tb_pkg;
     int records = 0;
     int rec_pct = 5;
     int wq_pct = 50;
+    int drop_pct = 5;
+    int late_pct = 40;
     bit offer_in_reset = 0;
   endclass
 
@@ -655,6 +657,8 @@ package bmx_axi_tb_pkg;
     int index;
     int through;
     bit abandoned;
+    bit drop;
+    bit late;
     longint unsigned addr;
     int len;
     int job;
@@ -738,6 +742,8 @@ package bmx_axi_tb_pkg;
       b.index = made;
       b.len = rng.range(0, 15);
       b.job = rng.range(0, 3);
+      b.drop = rng.chance(cfg.drop_pct);
+      b.late = rng.chance(cfg.late_pct);
       if (((next_addr & 4095) >> 5) + longint'(b.len) >= 128) next_addr = (next_addr | 4095) + 1;
       b.addr = next_addr;
       next_addr += 32 * longint'(b.len + 1) + 32 * longint'(rng.range(0, 2));
@@ -785,14 +791,20 @@ package bmx_axi_tb_pkg;
     function void offer_burst();
       wr_burst b;
       b = make();
+      b.late = 0;
       made++;
       hdr_wait.push_back(b);
       beat_wait.push_back(b);
       hdr_offer = 1;
+      drive_header(b);
+    endfunction
+
+    function void drive_header(wr_burst b);
       vif.wq_valid <= 1'b1;
       vif.wq_addr  <= b.addr[47:0];
       vif.wq_len   <= b.len[3:0];
       vif.wq_job   <= b.job[1:0];
+      vif.wq_drop  <= b.drop;
     endfunction
 
     function void offer_record();
@@ -852,6 +864,7 @@ package bmx_axi_tb_pkg;
         if (by_addr.exists(a)) begin
           wr_burst b;
           b = by_addr[a];
+          if (b.drop) fail($sformatf("dropped burst %0d issued", b.index));
           if (beats_in < b.through) fail($sformatf("burst %0d issued early", b.index));
           if (rec_open) data_aw_since_rec++;
         end else if (rec_open) begin
@@ -864,17 +877,19 @@ package bmx_axi_tb_pkg;
       if (vif.wq_valid && vif.wq_ready) begin
         wr_burst b;
         b = hdr_wait.pop_front();
-        pend[b.job]++;
-        done_wait.push_back(b);
+        if (!b.drop) begin
+          pend[b.job]++;
+          done_wait.push_back(b);
+        end
         hdr_offer = 0;
       end
       if (vif.wd_valid && vif.wd_ready) begin
         beats_in++;
         beat_index++;
+        wd_on = 0;
         if (beat_index == beat_wait[0].len + 1) begin
           void'(beat_wait.pop_front());
           beat_index = 0;
-          wd_on = 0;
         end
       end
       if (vif.rec_valid && vif.rec_ready) begin
@@ -884,20 +899,25 @@ package bmx_axi_tb_pkg;
         data_aw_since_rec = 0;
       end
 
-      // new bursts: the header is offered first, its beats follow without gaps
-      if (!hdr_offer && made < cfg.bursts && rng.chance(cfg.wq_pct)) offer_burst();
-      if (hdr_offer) begin
+      // new bursts: beats stream in order, each header is offered either at
+      // once or after the last beat of its burst, and beats may pause
+      if (made < cfg.bursts && hdr_wait.size() < 6 && rng.chance(cfg.wq_pct)) begin
         wr_burst b;
-        b = hdr_wait[0];
-        vif.wq_valid <= 1'b1;
-        vif.wq_addr  <= b.addr[47:0];
-        vif.wq_len   <= b.len[3:0];
-        vif.wq_job   <= b.job[1:0];
+        b = make();
+        made++;
+        hdr_wait.push_back(b);
+        beat_wait.push_back(b);
+      end
+      if (!hdr_offer && hdr_wait.size() > 0) begin
+        hdr_offer = !hdr_wait[0].late || beats_in >= hdr_wait[0].through;
+      end
+      if (hdr_offer) begin
+        drive_header(hdr_wait[0]);
       end else begin
         vif.wq_valid <= 1'b0;
       end
       if (!wd_on && beat_wait.size() > 0) begin
-        wd_on = hdr_wait.size() == 0 || hdr_wait[0] != beat_wait[0] || rng.chance(50);
+        wd_on = rng.chance(80);
       end
       if (wd_on) begin
         wr_burst b;
@@ -905,7 +925,6 @@ package bmx_axi_tb_pkg;
         vif.wd_valid <= 1'b1;
         vif.wd_data  <= b.data[beat_index];
         vif.wd_strb  <= b.strb[beat_index];
-        vif.wd_last  <= (beat_index == b.len);
       end else begin
         vif.wd_valid <= 1'b0;
       end
@@ -937,7 +956,7 @@ package bmx_axi_tb_pkg;
           for (int k = 0; k < 32; k++) begin
             longint unsigned a;
             a = b.addr + 32 * longint'(beat) + longint'(k);
-            if (b.strb[beat][k]) begin
+            if (b.strb[beat][k] && !b.drop) begin
               if (!mem.wmem.exists(a) || mem.wmem[a] !== b.data[beat][k*8+:8]) bad++;
             end else if (mem.wmem.exists(a)) begin
               bad++;

@@ -70,11 +70,11 @@ interface bmx_axi_unit_if (
   logic [     `BMX_ADDR_W-1:0] wq_addr;
   logic [                 3:0] wq_len;
   logic [      `BMX_JOB_W-1:0] wq_job;
+  logic                        wq_drop;
   logic                        wd_valid;
   logic                        wd_ready;
   logic [     `BMX_DATA_W-1:0] wd_data;
   logic [     `BMX_STRB_W-1:0] wd_strb;
-  logic                        wd_last;
   logic [       `BMX_JOBS-1:0] wr_pending;
   logic                        wdone_valid;
   logic [      `BMX_JOB_W-1:0] wdone_job;
