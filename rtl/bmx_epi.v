@@ -78,7 +78,12 @@ module bmx_epi (
   localparam LANES = DATA_W / ACC_W;
   localparam SEG_W = JOB_W + ADDR_W + 13 + 1 + 1 + 1;
   localparam WORD_IN_W = JOB_W + 1 + 6 + 1 + DATA_W;
-  localparam CONVERT_LAT = 25;
+  localparam LAT_W = 5;
+  localparam [LAT_W-1:0] LAT_STEPS = 5'd23;
+  localparam [LAT_W-1:0] LAT_CONVERT = 5'd5;
+  localparam [LAT_W-1:0] LAT_DIRECT = 5'd2;
+  localparam CONVERT_AT = LAT_STEPS - LAT_CONVERT;
+  localparam DIRECT_AT = LAT_STEPS - LAT_DIRECT;
   localparam RING_AW = 8;
   localparam RING_WORDS = 256;
   localparam VEC_AW = 6;
@@ -365,9 +370,36 @@ module bmx_epi (
   wire wh_c_use = ctx_c_in_reg[wh_ctx] && wh_needed;
   wire wh_c_ready = !wh_c_use || ring_valid_reg[wh_ring];
 
+  // conversion latency by job: words that need no scale, bias or c input skip
+  // those steps, and integer words that stay integers skip the fp32
+  // conversion too. A word waits until it would leave after every word ahead
+  // of it, so words leave in order and one per cycle.
+  wire wh_steps = scale_en_reg[wh_job] || bias_en_reg[wh_job] || c_in_reg[wh_job];
+  wire wh_direct = !wh_steps && !wh_fp && !to_fp_reg[wh_job];
+  wire [LAT_W-1:0] wh_latency = wh_steps ? LAT_STEPS : wh_direct ? LAT_DIRECT : LAT_CONVERT;
+  reg [LAT_W-1:0] lat_left_reg;
+  wire wh_in_order = (wh_latency > lat_left_reg);
+
   wire wh_poisoned = poison[wh_job];
-  assign word_pop = word_valid && (wh_poisoned || (ctx_active_reg[wh_ctx] && wh_c_ready));
-  wire word_use = word_valid && !wh_poisoned && ctx_active_reg[wh_ctx] && wh_c_ready;
+  assign word_pop = word_valid && (wh_poisoned || (ctx_active_reg[wh_ctx] && wh_c_ready &&
+      wh_in_order));
+  wire word_use = word_valid && !wh_poisoned && ctx_active_reg[wh_ctx] && wh_c_ready && wh_in_order;
+  wire word_enter = word_use && wh_needed;
+
+  // a direct word meets the output stages in its own cycle, so their input
+  // is switched from the order check alone, which leaves no other word there;
+  // the full entry condition would add the ring lookup to that path
+  wire direct_path = word_valid && wh_direct && wh_in_order;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      lat_left_reg <= {LAT_W{1'b0}};
+    end else if (word_enter) begin
+      lat_left_reg <= wh_latency - 1'b1;
+    end else if (lat_left_reg != {LAT_W{1'b0}}) begin
+      lat_left_reg <= lat_left_reg - 1'b1;
+    end
+  end
 
   wire ring_write = rw_valid && (rw_dest == `BMX_DEST_C_IN);
   wire ring_clear = word_use && wh_c_use && (wh_ring_done || wh_final);
@@ -567,27 +599,30 @@ module bmx_epi (
       );
 
       bmx_epi_convert u_convert (
-          .clk        (clk),
-          .in_value   (wh_data[ACC_W*l+:ACC_W]),
-          .in_fp      (wh_fp),
-          .in_to_fp   (to_fp_reg[wh_job]),
-          .in_out_fmt (out_fmt_reg[wh_job]),
-          .in_relu    (relu_reg[wh_job]),
-          .in_scale_en(scale_en_reg[wh_job]),
-          .in_bias_en (bias_en_reg[wh_job]),
-          .in_c_en    (c_in_reg[wh_job]),
-          .scale      (scale_data[ACC_W*l+:ACC_W]),
-          .bias       (bias_data[ACC_W*l+:ACC_W]),
-          .c_value    (c_value),
-          .out_value  (lane_out[ACC_W*l+:ACC_W])
+          .clk          (clk),
+          .in_value     (wh_data[ACC_W*l+:ACC_W]),
+          .in_fp        (wh_fp),
+          .in_to_fp     (to_fp_reg[wh_job]),
+          .in_out_fmt   (out_fmt_reg[wh_job]),
+          .in_relu      (relu_reg[wh_job]),
+          .in_scale_en  (scale_en_reg[wh_job]),
+          .in_bias_en   (bias_en_reg[wh_job]),
+          .in_c_en      (c_in_reg[wh_job]),
+          .in_skip_steps(word_enter && !wh_steps),
+          .in_skip_fp   (direct_path),
+          .scale        (scale_data[ACC_W*l+:ACC_W]),
+          .bias         (bias_data[ACC_W*l+:ACC_W]),
+          .c_value      (c_value),
+          .out_value    (lane_out[ACC_W*l+:ACC_W])
       );
     end
   endgenerate
 
-  // word bookkeeping alongside the lanes
-  reg [META_W-1:0] meta_reg[0:CONVERT_LAT-1];
+  // word bookkeeping alongside the lanes, entered where the word's latency
+  // leaves it
+  reg [META_W-1:0] meta_reg[0:LAT_STEPS-1];
   wire [META_W-1:0] meta_in = {
-    word_use && wh_needed,
+    word_enter,
     wh_ctx,
     wh_first,
     wh_final,
@@ -597,17 +632,24 @@ module bmx_epi (
     wh_job,
     ctx_start_reg[wh_ctx]
   };
+  wire [META_W-2:0] meta_fields = meta_in[META_W-2:0];
   integer k;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      for (k = 0; k < CONVERT_LAT; k = k + 1) begin
+      for (k = 0; k < LAT_STEPS; k = k + 1) begin
         meta_reg[k] <= {META_W{1'b0}};
       end
     end else begin
-      meta_reg[0] <= meta_in;
-      for (k = 1; k < CONVERT_LAT; k = k + 1) begin
+      meta_reg[0] <= {word_enter && wh_steps, meta_fields};
+      for (k = 1; k < LAT_STEPS; k = k + 1) begin
         meta_reg[k] <= meta_reg[k-1];
+      end
+      if (word_enter && !wh_steps && !wh_direct) begin
+        meta_reg[CONVERT_AT] <= meta_in;
+      end
+      if (word_enter && wh_direct) begin
+        meta_reg[DIRECT_AT] <= meta_in;
       end
     end
   end
@@ -623,7 +665,7 @@ module bmx_epi (
   wire [      7:0] cv_start;
 
   assign {cv_valid, cv_ctx, cv_first, cv_final, cv_lanes, cv_offset, cv_size, cv_job,
-          cv_start} = meta_reg[CONVERT_LAT-1];
+          cv_start} = meta_reg[LAT_STEPS-1];
 
   // byte packing and alignment to the beat grid
   reg [DATA_W-1:0] cv_bytes;
@@ -768,7 +810,7 @@ module bmx_epi (
 
   always @(*) begin
     pipe_busy = pk_valid_reg;
-    for (k = 0; k < CONVERT_LAT; k = k + 1) begin
+    for (k = 0; k < LAT_STEPS; k = k + 1) begin
       pipe_busy = pipe_busy || meta_reg[k][META_W-1];
     end
   end

@@ -11,6 +11,8 @@ module bmx_epi_convert (
     input wire                  in_scale_en,
     input wire                  in_bias_en,
     input wire                  in_c_en,
+    input wire                  in_skip_steps,
+    input wire                  in_skip_fp,
 
     input wire [`BMX_ACC_W-1:0] scale,
     input wire [`BMX_ACC_W-1:0] bias,
@@ -37,6 +39,7 @@ module bmx_epi_convert (
   reg  [  2:0] s1_fmt_reg;
   reg          s1_relu_reg;
   reg  [  2:0] s1_steps_reg;
+  reg          s1_skip_reg;
 
   wire         in_int_to_fp = !in_fp && in_to_fp;
   wire [W-1:0] in_magnitude = in_value[W-1] ? (~in_value + 1'b1) : in_value;
@@ -49,6 +52,7 @@ module bmx_epi_convert (
     s1_fmt_reg       <= in_out_fmt;
     s1_relu_reg      <= in_relu;
     s1_steps_reg     <= {in_scale_en, in_bias_en, in_c_en};
+    s1_skip_reg      <= in_skip_steps && !in_skip_fp;
   end
 
   // stage 2: normalize
@@ -60,6 +64,7 @@ module bmx_epi_convert (
   reg     [  2:0] s2_fmt_reg;
   reg             s2_relu_reg;
   reg     [  2:0] s2_steps_reg;
+  reg             s2_skip_reg;
 
   reg     [  4:0] s1_lead;
   integer         b;
@@ -82,6 +87,7 @@ module bmx_epi_convert (
     s2_fmt_reg       <= s1_fmt_reg;
     s2_relu_reg      <= s1_relu_reg;
     s2_steps_reg     <= s1_steps_reg;
+    s2_skip_reg      <= s1_skip_reg;
   end
 
   // stage 3: round to fp32, canonical nan
@@ -90,6 +96,7 @@ module bmx_epi_convert (
   reg  [  2:0] s3_fmt_reg;
   reg          s3_relu_reg;
   reg  [  2:0] s3_steps_reg;
+  reg          s3_skip_reg;
 
   wire         s2_round = s2_value_reg[7] && ((|s2_value_reg[6:0]) || s2_value_reg[8]);
   wire [ 24:0] s2_mant = {1'b0, s2_value_reg[31:8]} + {24'd0, s2_round};
@@ -105,10 +112,11 @@ module bmx_epi_convert (
     s3_fmt_reg   <= s2_fmt_reg;
     s3_relu_reg  <= s2_relu_reg;
     s3_steps_reg <= s2_steps_reg;
+    s3_skip_reg  <= s2_skip_reg;
   end
 
   // controls alongside the scale, bias and c input steps
-  localparam STEP_LAT = 19;
+  localparam STEP_LAT = 18;
   localparam MUL_LAT = 4;
   localparam ADD_LAT = 7;
   localparam CTL_W = 8;
@@ -128,8 +136,7 @@ module bmx_epi_convert (
   wire bias_en = ctl_reg[MUL_LAT-1][1];
   wire c_fp = ctl_reg[MUL_LAT+ADD_LAT-1][7];
   wire c_en = ctl_reg[MUL_LAT+ADD_LAT-1][0];
-  wire relu_fp = ctl_reg[STEP_LAT-2][7];
-  wire relu_en = ctl_reg[STEP_LAT-2][3];
+  wire c_int_out = !ctl_reg[STEP_LAT-1][7] && ctl_reg[STEP_LAT-1][0];
 
   // column scale
   wire [W-1:0] mul_product;
@@ -175,13 +182,12 @@ module bmx_epi_convert (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // c input, the integer sum saturates ahead of the adder
-  wire [W:0] c_wide = {bias_sum[W-1], bias_sum} + {c_value[W-1], c_value};
-  wire c_over = (c_wide[W] != c_wide[W-1]);
-  wire [W-1:0] c_int_sum = c_over ? {c_wide[W], {(W - 1) {!c_wide[W]}}} : c_wide[W-1:0];
+  // c input. An integer sum wraps in the adder and saturates after it, from
+  // the operand signs carried alongside, to keep one add in its first stage.
   wire c_add_fp = c_fp && c_en;
-  wire c_add_int = !c_fp && c_en;
-  wire [W-1:0] c_result;
+  wire [W-1:0] c_operand = c_en ? c_value : {W{1'b0}};
+  wire [W-1:0] c_sum;
+  reg [1:0] c_sign_reg[0:ADD_LAT-1];
 
   /* verilator lint_off PINCONNECTEMPTY */
   // the adders run every cycle, so their valid and tag are not needed
@@ -194,36 +200,59 @@ module bmx_epi_convert (
       .in_valid (1'b0),
       .in_tag   (1'b0),
       .in_int   (!c_add_fp),
-      .in_a     (c_add_int ? c_int_sum : bias_sum),
-      .in_b     (c_add_fp ? c_value : {W{1'b0}}),
+      .in_a     (bias_sum),
+      .in_b     (c_operand),
       .out_valid(),
       .out_tag  (),
-      .out_sum  (c_result),
+      .out_sum  (c_sum),
       .busy     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // relu
-  reg [W-1:0] relu_value_reg;
-
-  wire c_nan = relu_fp && (c_result[30:23] == 8'hFF) && (c_result[22:0] != 23'd0);
-
   always @(posedge clk) begin
-    if (relu_en && c_result[W-1] && !c_nan) begin
-      relu_value_reg <= {W{1'b0}};
-    end else begin
-      relu_value_reg <= c_result;
+    c_sign_reg[0] <= {bias_sum[W-1], c_operand[W-1]};
+    for (d = 1; d < ADD_LAT; d = d + 1) begin
+      c_sign_reg[d] <= c_sign_reg[d-1];
     end
   end
 
-  wire [W-1:0] step_value = relu_value_reg;
-  wire         step_fp = ctl_reg[STEP_LAT-1][7];
-  wire [  2:0] step_fmt = ctl_reg[STEP_LAT-1][6:4];
+  wire c_sign_a = c_sign_reg[ADD_LAT-1][1];
+  wire c_sign_b = c_sign_reg[ADD_LAT-1][0];
+  wire c_over = c_int_out && (c_sign_a == c_sign_b) && (c_sum[W-1] != c_sign_a);
+  wire [W-1:0] c_result = c_over ? {c_sign_a, {(W - 1) {!c_sign_a}}} : c_sum;
+
+  // output stages, entered from the c input step, from stage 3 by a word that
+  // skips the steps, or straight from the input by an integer word that also
+  // skips the fp32 conversion
+  reg [W-1:0] step_value;
+  reg step_fp;
+  reg [2:0] step_fmt;
+  reg step_relu;
+
+  always @(*) begin
+    if (in_skip_fp) begin
+      step_value = in_value;
+      step_fp    = 1'b0;
+      step_fmt   = in_out_fmt;
+      step_relu  = in_relu;
+    end else if (s3_skip_reg) begin
+      step_value = s3_value_reg;
+      step_fp    = s3_fp_reg;
+      step_fmt   = s3_fmt_reg;
+      step_relu  = s3_relu_reg;
+    end else begin
+      step_value = c_result;
+      step_fp    = ctl_reg[STEP_LAT-1][7];
+      step_fmt   = ctl_reg[STEP_LAT-1][6:4];
+      step_relu  = ctl_reg[STEP_LAT-1][3];
+    end
+  end
 
   // stage 4: alignment for the narrow and integer formats
   reg  [W-1:0] s4_value_reg;
   reg          s4_fp_reg;
   reg  [  2:0] s4_fmt_reg;
+  reg          s4_relu_reg;
   reg          s4_sign_reg;
   reg          s4_nan_reg;
   reg          s4_int_over_reg;
@@ -261,6 +290,7 @@ module bmx_epi_convert (
     s4_value_reg      <= step_value;
     s4_fp_reg         <= step_fp;
     s4_fmt_reg        <= step_fmt;
+    s4_relu_reg       <= step_relu;
     s4_sign_reg       <= step_value[W-1];
     s4_nan_reg        <= step_fp && s3_nan;
     s4_int_over_reg   <= s3_int_over;
@@ -279,9 +309,9 @@ module bmx_epi_convert (
     end
   end
 
-  // stage 5: rounding
+  // stage 5: rounding, saturation and relu. A negative value that is not NaN
+  // gives the zero code of every output format, so relu acts on the result.
   reg [W-1:0] s5_value_reg;
-  reg [2:0] s5_fmt_reg;
 
   wire s4_int_up = s4_int_guard_reg && (s4_int_sticky_reg || s4_int_reg[0]);
   wire [W-1:0] s4_int_rounded = s4_sign_reg ? (~s4_int_reg + {31'd0, !s4_int_up}) :
@@ -289,6 +319,19 @@ module bmx_epi_convert (
   wire s4_int_sat = s4_int_over_reg || (!s4_sign_reg && s4_int_up && (s4_int_reg == 32'h7FFF_FFFF));
   wire [W-1:0] s4_int_value = s4_nan_reg ? {W{1'b0}} :
       s4_int_sat ? (s4_sign_reg ? 32'h8000_0000 : 32'h7FFF_FFFF) : s4_int_rounded;
+
+  // int8 limits from the magnitude before rounding, beside the rounding add
+  wire s4_fp_above = s4_int_over_reg || (s4_int_reg[W-1:7] != {(W - 7) {1'b0}}) ||
+      ((s4_int_reg[6:0] == 7'h7F) && s4_int_up);
+  wire s4_fp_below = s4_int_over_reg || (s4_int_reg[W-1:8] != {(W - 8) {1'b0}}) ||
+      (s4_int_reg[7] && ((s4_int_reg[6:0] != 7'd0) || s4_int_up));
+  wire s4_fp_limit = s4_sign_reg ? s4_fp_below : s4_fp_above;
+  wire s4_int_below = s4_value_reg[W-1] && (s4_value_reg[W-2:7] != {(W - 8) {1'b1}});
+  wire s4_int_above = !s4_value_reg[W-1] && (s4_value_reg[W-2:7] != {(W - 8) {1'b0}});
+  wire [7:0] s4_int8_fp = s4_nan_reg ? 8'd0 : s4_fp_limit ? (s4_sign_reg ? 8'h80 : 8'h7F) :
+      s4_int_rounded[7:0];
+  wire [7:0] s4_int8_int = s4_int_below ? 8'h80 : s4_int_above ? 8'h7F : s4_value_reg[7:0];
+  wire [7:0] s4_int8 = s4_fp_reg ? s4_int8_fp : s4_int8_int;
 
   wire s4_bf16_up = s4_value_reg[15] && ((|s4_value_reg[14:0]) || s4_value_reg[16]);
   wire [15:0] s4_bf16 = s4_nan_reg ? `BMX_BF16_QNAN : (s4_value_reg[31:16] + {15'd0, s4_bf16_up});
@@ -299,36 +342,22 @@ module bmx_epi_convert (
       s4_e4m3_sum[6:0];
   wire [7:0] s4_e4m3 = s4_nan_reg ? `BMX_E4M3_QNAN : {s4_sign_reg, s4_e4m3_mag};
 
-  always @(posedge clk) begin
-    case (s4_fmt_reg)
-      `BMX_OUT_BF16: s5_value_reg <= {16'd0, s4_bf16};
-      `BMX_OUT_E4M3: s5_value_reg <= {24'd0, s4_e4m3};
-      `BMX_OUT_INT32, `BMX_OUT_INT8: s5_value_reg <= s4_fp_reg ? s4_int_value : s4_value_reg;
-      default: s5_value_reg <= s4_value_reg;
-    endcase
-    s5_fmt_reg <= s4_fmt_reg;
-  end
-
-  // stage 6: int8 saturation
-  reg  [W-1:0] s6_value_reg;
-
-  wire         s5_below = s5_value_reg[W-1] && (s5_value_reg[W-2:7] != {(W - 8) {1'b1}});
-  wire         s5_above = !s5_value_reg[W-1] && (s5_value_reg[W-2:7] != {(W - 8) {1'b0}});
+  wire s4_relu_zero = s4_relu_reg && s4_sign_reg && !s4_nan_reg;
 
   always @(posedge clk) begin
-    if (s5_fmt_reg == `BMX_OUT_INT8) begin
-      if (s5_below) begin
-        s6_value_reg <= 32'h0000_0080;
-      end else if (s5_above) begin
-        s6_value_reg <= 32'h0000_007F;
-      end else begin
-        s6_value_reg <= {24'd0, s5_value_reg[7:0]};
-      end
+    if (s4_relu_zero) begin
+      s5_value_reg <= {W{1'b0}};
     end else begin
-      s6_value_reg <= s5_value_reg;
+      case (s4_fmt_reg)
+        `BMX_OUT_BF16: s5_value_reg <= {16'd0, s4_bf16};
+        `BMX_OUT_E4M3: s5_value_reg <= {24'd0, s4_e4m3};
+        `BMX_OUT_INT32: s5_value_reg <= s4_fp_reg ? s4_int_value : s4_value_reg;
+        `BMX_OUT_INT8: s5_value_reg <= {24'd0, s4_int8};
+        default: s5_value_reg <= s4_value_reg;
+      endcase
     end
   end
 
-  assign out_value = s6_value_reg;
+  assign out_value = s5_value_reg;
 
 endmodule

@@ -16,90 +16,113 @@ module bmx_epi_fp_mul (
   localparam PART_W = SIG_W + HALF_W;
   localparam PROD_W = 2 * SIG_W;
   localparam EXP_W = 10;
+  localparam LEAD_W = 6;
   localparam [7:0] EXP_ONES = 8'hFF;
   localparam [EXP_W-1:0] EXP_OFFSET = 10'd126;
   localparam [EXP_W-1:0] EXP_TOP = 10'd254;
 
-  // stage 1: classify, exponent sum, partial products
-  reg               s1_sign_reg;
-  reg               s1_nan_reg;
-  reg               s1_inf_reg;
-  reg  [ EXP_W-1:0] s1_exp_reg;
-  reg  [PART_W-1:0] s1_low_reg;
-  reg  [PART_W-1:0] s1_high_reg;
+  // stage 1: classify, exponent sum, partial products, leading zeros of the
+  // significands
+  reg                  s1_sign_reg;
+  reg                  s1_nan_reg;
+  reg                  s1_inf_reg;
+  reg     [ EXP_W-1:0] s1_exp_reg;
+  reg     [LEAD_W-1:0] s1_lead_reg;
+  reg     [PART_W-1:0] s1_low_reg;
+  reg     [PART_W-1:0] s1_high_reg;
 
-  wire [       7:0] a_exp = in_a[W-2-:8];
-  wire [       7:0] b_exp = in_b[W-2-:8];
-  wire              a_nan = (a_exp == EXP_ONES) && (|in_a[FRAC_W-1:0]);
-  wire              b_nan = (b_exp == EXP_ONES) && (|in_b[FRAC_W-1:0]);
-  wire              a_inf = (a_exp == EXP_ONES) && !(|in_a[FRAC_W-1:0]);
-  wire              b_inf = (b_exp == EXP_ONES) && !(|in_b[FRAC_W-1:0]);
-  wire              a_zero = (in_a[W-2:0] == {(W - 1) {1'b0}});
-  wire              b_zero = (in_b[W-2:0] == {(W - 1) {1'b0}});
-  wire [ SIG_W-1:0] a_sig = {(a_exp != 8'd0), in_a[FRAC_W-1:0]};
-  wire [ SIG_W-1:0] b_sig = {(b_exp != 8'd0), in_b[FRAC_W-1:0]};
-  wire [       7:0] a_exp_eff = (a_exp == 8'd0) ? 8'd1 : a_exp;
-  wire [       7:0] b_exp_eff = (b_exp == 8'd0) ? 8'd1 : b_exp;
+  wire    [       7:0] a_exp = in_a[W-2-:8];
+  wire    [       7:0] b_exp = in_b[W-2-:8];
+  wire                 a_nan = (a_exp == EXP_ONES) && (|in_a[FRAC_W-1:0]);
+  wire                 b_nan = (b_exp == EXP_ONES) && (|in_b[FRAC_W-1:0]);
+  wire                 a_inf = (a_exp == EXP_ONES) && !(|in_a[FRAC_W-1:0]);
+  wire                 b_inf = (b_exp == EXP_ONES) && !(|in_b[FRAC_W-1:0]);
+  wire                 a_zero = (in_a[W-2:0] == {(W - 1) {1'b0}});
+  wire                 b_zero = (in_b[W-2:0] == {(W - 1) {1'b0}});
+  wire    [ SIG_W-1:0] a_sig = {(a_exp != 8'd0), in_a[FRAC_W-1:0]};
+  wire    [ SIG_W-1:0] b_sig = {(b_exp != 8'd0), in_b[FRAC_W-1:0]};
+  wire    [       7:0] a_exp_eff = (a_exp == 8'd0) ? 8'd1 : a_exp;
+  wire    [       7:0] b_exp_eff = (b_exp == 8'd0) ? 8'd1 : b_exp;
+
+  reg     [LEAD_W-1:0] a_lead;
+  reg     [LEAD_W-1:0] b_lead;
+  integer              z;
+
+  always @(*) begin
+    a_lead = 6'd24;
+    b_lead = 6'd24;
+    for (z = 0; z < SIG_W; z = z + 1) begin
+      if (a_sig[z]) begin
+        a_lead = 6'd23 - z[LEAD_W-1:0];
+      end
+      if (b_sig[z]) begin
+        b_lead = 6'd23 - z[LEAD_W-1:0];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     s1_sign_reg <= in_a[W-1] ^ in_b[W-1];
     s1_nan_reg  <= a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
     s1_inf_reg  <= a_inf || b_inf;
     s1_exp_reg  <= {2'd0, a_exp_eff} + {2'd0, b_exp_eff};
+    s1_lead_reg <= a_lead + b_lead;
     s1_low_reg  <= a_sig * b_sig[HALF_W-1:0];
     s1_high_reg <= a_sig * b_sig[SIG_W-1:HALF_W];
   end
 
-  // stage 2: product
+  // stage 2: product, and the exponent for the leading one at bit 47
   reg              s2_sign_reg;
   reg              s2_nan_reg;
   reg              s2_inf_reg;
   reg [ EXP_W-1:0] s2_exp_reg;
+  reg [LEAD_W-1:0] s2_lead_reg;
   reg [PROD_W-1:0] s2_product_reg;
 
   always @(posedge clk) begin
     s2_sign_reg    <= s1_sign_reg;
     s2_nan_reg     <= s1_nan_reg;
     s2_inf_reg     <= s1_inf_reg;
-    s2_exp_reg     <= s1_exp_reg - EXP_OFFSET;
+    s2_exp_reg     <= s1_exp_reg - EXP_OFFSET - {4'd0, s1_lead_reg};
+    s2_lead_reg    <= s1_lead_reg;
     s2_product_reg <= {{HALF_W{1'b0}}, s1_low_reg} + {s1_high_reg, {HALF_W{1'b0}}};
   end
 
-  // stage 3: normalize so that bit 47 is the leading one
-  reg                  s3_sign_reg;
-  reg                  s3_nan_reg;
-  reg                  s3_inf_reg;
-  reg                  s3_zero_reg;
-  reg                  s3_over_reg;
-  reg     [ EXP_W-1:0] s3_exp_reg;
-  reg     [ EXP_W-1:0] s3_shift_reg;
-  reg     [PROD_W-1:0] s3_norm_reg;
+  // stage 3: normalize so that bit 47 is the leading one. The product of two
+  // significands has as many leading zeros as the two together, or one more,
+  // so the shift by their sum is followed by at most a one-bit step.
+  reg               s3_sign_reg;
+  reg               s3_nan_reg;
+  reg               s3_inf_reg;
+  reg               s3_zero_reg;
+  reg               s3_over_reg;
+  reg  [ EXP_W-1:0] s3_exp_reg;
+  reg  [ EXP_W-1:0] s3_shift_reg;
+  reg  [PROD_W-1:0] s3_norm_reg;
 
-  reg     [       5:0] s2_lead;
-  integer              b;
+  wire [PROD_W-1:0] s2_coarse = s2_product_reg << s2_lead_reg;
+  wire              s2_top = s2_coarse[PROD_W-1];
 
-  always @(*) begin
-    s2_lead = 6'd0;
-    for (b = 0; b < PROD_W; b = b + 1) begin
-      if (s2_product_reg[b]) begin
-        s2_lead = 6'd47 - b[5:0];
-      end
-    end
-  end
-
-  // biased result exponent, signed
-  wire [EXP_W-1:0] s2_exp = s2_exp_reg - {4'd0, s2_lead};
-  wire s2_subnormal = s2_exp[EXP_W-1] || (s2_exp == {EXP_W{1'b0}});
+  // biased result exponent for either case, signed
+  wire [ EXP_W-1:0] s2_exp_high = s2_exp_reg;
+  wire [ EXP_W-1:0] s2_exp_low = s2_exp_reg - 1'b1;
+  wire              s2_sub_high = s2_exp_high[EXP_W-1] || (s2_exp_high == {EXP_W{1'b0}});
+  wire              s2_sub_low = s2_exp_low[EXP_W-1] || (s2_exp_low == {EXP_W{1'b0}});
+  wire              s2_over_high = !s2_exp_high[EXP_W-1] && (s2_exp_high > EXP_TOP);
+  wire              s2_over_low = !s2_exp_low[EXP_W-1] && (s2_exp_low > EXP_TOP);
+  wire [ EXP_W-1:0] s2_exp = s2_top ? s2_exp_high : s2_exp_low;
+  wire              s2_subnormal = s2_top ? s2_sub_high : s2_sub_low;
+  wire [ EXP_W-1:0] s2_shift = s2_top ? (10'd1 - s2_exp_high) : (10'd1 - s2_exp_low);
 
   always @(posedge clk) begin
     s3_sign_reg  <= s2_sign_reg;
     s3_nan_reg   <= s2_nan_reg;
     s3_inf_reg   <= s2_inf_reg;
     s3_zero_reg  <= (s2_product_reg == {PROD_W{1'b0}});
-    s3_over_reg  <= !s2_exp[EXP_W-1] && (s2_exp > EXP_TOP);
+    s3_over_reg  <= s2_top ? s2_over_high : s2_over_low;
     s3_exp_reg   <= s2_subnormal ? {EXP_W{1'b0}} : s2_exp;
-    s3_shift_reg <= s2_subnormal ? (10'd1 - s2_exp) : {EXP_W{1'b0}};
-    s3_norm_reg  <= s2_product_reg << s2_lead;
+    s3_shift_reg <= s2_subnormal ? s2_shift : {EXP_W{1'b0}};
+    s3_norm_reg  <= s2_top ? s2_coarse : {s2_coarse[PROD_W-2:0], 1'b0};
   end
 
   // stage 4: denormalize, round to nearest even, pack

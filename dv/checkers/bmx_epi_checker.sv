@@ -23,6 +23,7 @@ module bmx_epi_checker (
     input wire                   epi_idle,
     input wire                   word_use,
     input wire                   walk_take,
+    input wire                   order_clash,
     input wire                   word_job_match,
     input wire                   first_en,
     input wire                   first_present,
@@ -86,6 +87,10 @@ module bmx_epi_checker (
   a_idle_claimed :
   assert property (epi_idle |-> claimed == sent && sent == taken);
 
+  // a word entered at its latency never lands on a word already in flight
+  a_order :
+  assert property (!order_clash);
+
   // staging
   a_word_job :
   assert property (word_use |-> word_job_match);
@@ -147,6 +152,8 @@ bind bmx_epi bmx_epi_checker u_epi_checker (
     .epi_idle(epi_idle),
     .word_use(word_use),
     .walk_take(u_burst.walk_take),
+    .order_clash    (word_enter && !wh_steps && (wh_direct ? meta_reg[DIRECT_AT-1][META_W-1] :
+        meta_reg[CONVERT_AT-1][META_W-1])),
     .word_job_match(ctx_job_reg[wh_ctx] == wh_job),
     .first_en(u_burst.first_en),
     .first_present(u_burst.present_reg[u_burst.first_slot]),
