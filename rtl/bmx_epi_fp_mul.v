@@ -23,32 +23,32 @@ module bmx_epi_fp_mul (
 
   // stage 1: classify, exponent sum, partial products, leading zeros of the
   // significands
-  reg                  s1_sign_reg;
-  reg                  s1_nan_reg;
-  reg                  s1_inf_reg;
-  reg     [ EXP_W-1:0] s1_exp_reg;
-  reg     [LEAD_W-1:0] s1_lead_reg;
-  reg     [PART_W-1:0] s1_low_reg;
-  reg     [PART_W-1:0] s1_high_reg;
+  reg               s1_sign_reg;
+  reg               s1_nan_reg;
+  reg               s1_inf_reg;
+  reg  [ EXP_W-1:0] s1_exp_reg;
+  reg  [LEAD_W-1:0] s1_lead_reg;
+  reg  [PART_W-1:0] s1_low_reg;
+  reg  [PART_W-1:0] s1_high_reg;
 
-  wire    [       7:0] a_exp = in_a[W-2-:8];
-  wire    [       7:0] b_exp = in_b[W-2-:8];
-  wire                 a_nan = (a_exp == EXP_ONES) && (|in_a[FRAC_W-1:0]);
-  wire                 b_nan = (b_exp == EXP_ONES) && (|in_b[FRAC_W-1:0]);
-  wire                 a_inf = (a_exp == EXP_ONES) && !(|in_a[FRAC_W-1:0]);
-  wire                 b_inf = (b_exp == EXP_ONES) && !(|in_b[FRAC_W-1:0]);
-  wire                 a_zero = (in_a[W-2:0] == {(W - 1) {1'b0}});
-  wire                 b_zero = (in_b[W-2:0] == {(W - 1) {1'b0}});
-  wire    [ SIG_W-1:0] a_sig = {(a_exp != 8'd0), in_a[FRAC_W-1:0]};
-  wire    [ SIG_W-1:0] b_sig = {(b_exp != 8'd0), in_b[FRAC_W-1:0]};
-  wire    [       7:0] a_exp_eff = (a_exp == 8'd0) ? 8'd1 : a_exp;
-  wire    [       7:0] b_exp_eff = (b_exp == 8'd0) ? 8'd1 : b_exp;
+  wire [       7:0] a_exp = in_a[W-2-:8];
+  wire [       7:0] b_exp = in_b[W-2-:8];
+  wire              a_nan = (a_exp == EXP_ONES) && (|in_a[FRAC_W-1:0]);
+  wire              b_nan = (b_exp == EXP_ONES) && (|in_b[FRAC_W-1:0]);
+  wire              a_inf = (a_exp == EXP_ONES) && !(|in_a[FRAC_W-1:0]);
+  wire              b_inf = (b_exp == EXP_ONES) && !(|in_b[FRAC_W-1:0]);
+  wire              a_zero = (in_a[W-2:0] == {(W - 1) {1'b0}});
+  wire              b_zero = (in_b[W-2:0] == {(W - 1) {1'b0}});
+  wire [ SIG_W-1:0] a_sig = {(a_exp != 8'd0), in_a[FRAC_W-1:0]};
+  wire [ SIG_W-1:0] b_sig = {(b_exp != 8'd0), in_b[FRAC_W-1:0]};
+  wire [       7:0] a_exp_eff = (a_exp == 8'd0) ? 8'd1 : a_exp;
+  wire [       7:0] b_exp_eff = (b_exp == 8'd0) ? 8'd1 : b_exp;
 
-  reg     [LEAD_W-1:0] a_lead;
-  reg     [LEAD_W-1:0] b_lead;
-  integer              z;
+  reg  [LEAD_W-1:0] a_lead;
+  reg  [LEAD_W-1:0] b_lead;
 
-  always @(*) begin
+  always @(*) begin : lead_logic
+    integer z;
     a_lead = 6'd24;
     b_lead = 6'd24;
     for (z = 0; z < SIG_W; z = z + 1) begin
