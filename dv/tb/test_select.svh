@@ -86,6 +86,16 @@ class test_select;
         t = new(e, name, IN_E4M3, OUT_BF16, 0, 0, 85);
         return t;
       end
+      "utilization_e4m3_vectors": begin
+        test_utilization t;
+        t = new(e, name, IN_E4M3, OUT_BF16, 0, 0, 85, 1, 50);
+        return t;
+      end
+      "utilization_write_slow": begin
+        test_utilization t;
+        t = new(e, name, IN_INT8, OUT_BF16, 0, 0, 85, 0, 200);
+        return t;
+      end
       "utilization_mxfp4": begin
         test_utilization t;
         t = new(e, name, IN_MXFP4, OUT_BF16, 1, 10, 80);
