@@ -249,10 +249,12 @@ The epilogue hands each beat of C to the AXI master as soon as the beat and
 every beat before it are packed, and gives the burst header once it has taken
 the burst's last beat. The header can therefore reach the master before, with
 or after its beats. Beats and headers come in the same order, and a header
-claims the next ``wq_len`` + 1 beats that no earlier header has claimed. The AXI master's write buffer is the
-only point where a burst waits for all of its beats: the master issues a data
-address only when every beat of the burst is in the buffer, so W data never
-waits on the epilogue and an issued burst can always finish.
+claims the next ``wq_len`` + 1 beats that no earlier header has claimed. The
+AXI master's write buffer is the only point where a burst waits for all of its
+beats. The master issues a data address only when every beat of the burst is
+in the buffer (the last one may enter in the cycle of the issue, and the
+address leaves a cycle later), so W data never waits on the epilogue and an
+issued burst can always finish.
 
 .. list-table::
    :header-rows: 1
@@ -486,3 +488,58 @@ write buffer of 32 beats.
 Every RAM is reached through ``bmx_ram_sp`` (single port, one-cycle read) or
 ``bmx_ram_1r1w`` (one read and one write port, one-cycle read). Flip-flop queues
 use ``bmx_fifo``.
+
+Latency budget
+--------------
+
+The latency target is measured by the ``latency`` test (``make test``): one
+32×32×32 INT8 job with dense layouts, INT32 output, 200-cycle reads and
+50-cycle write responses, timed from the RING_TAIL write to ``irq``. The rows
+come from a trace of the unit interfaces in that test (seed 12) and count
+cycles after the RING_TAIL write. The job took 894 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - From
+     - To
+     - Cycles
+   * - Drain, first to last accumulator word into the epilogue
+     - 632
+     - 759
+     - 127
+   * - Conversion and packing of the last word, to its beat in the write
+       buffer
+     - 759
+     - 769
+     - 10
+   * - Write data, to the last data beat on W
+     - 769
+     - 787
+     - 18
+   * - Last data write response
+     - 787
+     - 838
+     - 51
+   * - Job done and completion record address
+     - 838
+     - 842
+     - 4
+   * - Record write response
+     - 842
+     - 893
+     - 51
+   * - Interrupt
+     - 893
+     - 894
+     - 1
+
+A word of a job without column scale, bias or C input takes 5 cycles through
+the conversion, and 2 if it is an integer that stays one (INT32 or INT8
+output), against 23 with any of those steps. The 10 cycles of the last word
+are its queue entry, the 2 conversion stages, the packing stage, the reorder
+buffer and its output queue, and the wait behind the last beat of the row
+drained alongside it. The W channel runs without a gap from the first data
+address, so the last data beat leaves one burst after the last beat enters the
+buffer.

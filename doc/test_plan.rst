@@ -181,6 +181,10 @@ Tests
        ``UTILIZATION`` and fails below 85% (80% for MXFP4 with B transposed
        under 10% random ready deassertion). ``utilization`` uses INT32
        output until BF16 is available.
+   * - ``utilization_e4m3_vectors``, ``utilization_write_slow``
+     - The same shape with BF16 output: E4M3 with column scale and bias, and
+       INT8 with 200-cycle write responses. Both print ``UTILIZATION`` and
+       fail below 85%.
    * - ``axi_read_error``, ``axi_write_error``, ``descriptor_read_error``
      - SLVERR or DECERR on an operand read in the second panel, on a C
        write or on a descriptor read of the second of four jobs. The first
