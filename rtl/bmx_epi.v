@@ -300,6 +300,8 @@ module bmx_epi (
   reg  [                   2:0] ctx_lanes_reg     [0:1];
   reg  [                   7:0] ctx_start_reg     [0:1];
   reg                           ctx_c_in_reg      [0:1];
+  reg                           ctx_steps_reg     [0:1];
+  reg                           ctx_to_fp_reg     [0:1];
   reg  [           RING_AW-1:0] ctx_ring_reg      [0:1];
   reg  [       ROW_WORDS_W-1:0] ctx_ring_words_reg[0:1];
 
@@ -374,8 +376,8 @@ module bmx_epi (
   // those steps, and integer words that stay integers skip the fp32
   // conversion too. A word waits until it would leave after every word ahead
   // of it, so words leave in order and one per cycle.
-  wire wh_steps = scale_en_reg[wh_job] || bias_en_reg[wh_job] || c_in_reg[wh_job];
-  wire wh_direct = !wh_steps && !wh_fp && !to_fp_reg[wh_job];
+  wire wh_steps = ctx_steps_reg[wh_ctx];
+  wire wh_direct = !wh_steps && !wh_fp && !ctx_to_fp_reg[wh_ctx];
   wire [LAT_W-1:0] wh_latency = wh_steps ? LAT_STEPS : wh_direct ? LAT_DIRECT : LAT_CONVERT;
   reg [LAT_W-1:0] lat_left_reg;
   wire wh_in_order = (wh_latency > lat_left_reg);
@@ -389,7 +391,7 @@ module bmx_epi (
   // a direct word meets the output stages in its own cycle, so their input
   // is switched from the order check alone, which leaves no other word there;
   // the full entry condition would add the ring lookup to that path
-  wire direct_path = word_valid && wh_direct && wh_in_order;
+  wire direct_path = word_valid && wh_direct && (lat_left_reg < LAT_DIRECT);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -450,6 +452,9 @@ module bmx_epi (
     end
   end
 
+  // the latency class of a row's words, fixed when the row starts
+  wire pre_steps = scale_en_reg[pre_job_reg] || bias_en_reg[pre_job_reg] || c_in_reg[pre_job_reg];
+
   always @(posedge clk) begin
     if (pre_go) begin
       ctx_job_reg[pre_ctx_reg]    <= pre_job_reg;
@@ -460,6 +465,8 @@ module bmx_epi (
       ctx_lanes_reg[pre_ctx_reg]  <= pre_lanes_reg;
       ctx_start_reg[pre_ctx_reg]  <= row_start;
       ctx_c_in_reg[pre_ctx_reg]   <= pre_c_in_reg;
+      ctx_steps_reg[pre_ctx_reg]  <= pre_steps;
+      ctx_to_fp_reg[pre_ctx_reg]  <= to_fp_reg[pre_job_reg];
       ctx_ring_reg[pre_ctx_reg]   <= ring_read_ptr_reg;
       ctx_ring_words_reg[pre_ctx_reg] <= pre_ring_words_reg;
     end
