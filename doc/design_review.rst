@@ -80,8 +80,9 @@ to 14 come from a second review of the plan. A test named here runs in
      - medium
      - C leaves by block row, so a row segment is one burst of bn × 32
        elements.
-     - ``utilization`` with 50-cycle write responses. The figure with
-       200-cycle write responses has not been measured.
+     - ``utilization`` with 50-cycle write responses, and
+       ``utilization_write_slow`` (``make test-perf``) with 200-cycle write
+       responses
    * - 8
      - About two 32-bit adds per stage do not fit the 2.22 ns clock, and the
        cell's 54-bit group-sum loop could not be pipelined.
@@ -97,8 +98,8 @@ to 14 come from a second review of the plan. A test named here runs in
      - Rows drain as soon as their values are final, the collection path adds
        a few cycles, and the target is measured with dense layouts and INT32
        output.
-     - ``latency`` measures 942 cycles, a missed target listed in the README.
-       The figure with strided C has not been measured.
+     - ``latency`` measures 894 cycles. The figure with strided C has not
+       been measured.
    * - 10
      - The full array is over a million cells, and nothing in the plan could
        be laid out at a smaller size.

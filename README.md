@@ -95,28 +95,24 @@ with NumPy and ml-dtypes.
 ## Measured results
 
 Every figure below comes from one run of the named test on the design as it
-stands, with 200-cycle reads and 50-cycle write responses, counted from the
-RING_TAIL write.
+stands, with 200-cycle reads and 50-cycle write responses unless the row says
+otherwise, counted from the RING_TAIL write.
 
 | measurement | target | result | make target (test) |
 |---|---|---|---|
-| 32×32×32 INT8, dense layouts, INT32 out, to irq | ≤ 900 cycles | 942 cycles, missed | `make test` (`latency`, known-issues list) |
+| 32×32×32 INT8, dense layouts, INT32 out, to irq | ≤ 900 cycles | 894 cycles | `make test` (`latency`) |
 | INT8, M = N = 512, K = 1,024, BF16 out, to the last irq | ≥ 85% MAC utilization | 98.8% | `make test-perf` (`utilization_bf16`) |
 | E4M3, same shape, BF16 out | ≥ 85% | 98.8% | `make test-perf` (`utilization_e4m3`) |
 | MXFP4, B transposed, same shape, BF16 out, 10% random stalls on every AXI channel | ≥ 80% | 99.1% | `make test-perf` (`utilization_mxfp4`) |
 | INT8, same shape, INT32 out | | 98.7% | `make test-perf` (`utilization`) |
+| E4M3, same shape, column scale and bias, BF16 out | ≥ 85% | 98.8% | `make test-perf` (`utilization_e4m3_vectors`) |
+| INT8, same shape, BF16 out, 200-cycle write responses | ≥ 85% | 98.6% | `make test-perf` (`utilization_write_slow`) |
 | Murphi message model | no error | 2,886 states, no error | `make model` |
 | Murphi sequencer pipeline model | no error | 53,686 states, no error (safety only) | `make model` |
 | Mutants | every one killed or proved equivalent | 19 killed, 1 equivalent (not yet proved), 10 survive | `make mutants-all` |
 
 ## Known issues
 
-- The 32×32×32 latency target is missed at 942 cycles, after two attempts.
-  The load walker takes one panel row per cycle and issues a coalesced read
-  only when the run closes, and walks B after A (about 60 cycles). The
-  epilogue hands a burst to the AXI master only once all of its beats are
-  staged (about 18 cycles a burst). The descriptor check and the longer
-  epilogue pipeline add the rest.
 - Timing is not closed. `make synth` did not finish at full size: Yosys
   was still in its generic pass after 30 minutes on a loaded machine. Unit
   runs before buffering fail at 450 MHz on high fan-out nets (sequencer
@@ -125,9 +121,7 @@ RING_TAIL write.
   timed. The MAC cell alone has +706 ps. `make pnr` and the gate-level test
   from X in Icarus are not built.
 - Paths that exceed the stage budget by reading: 48-bit address adds in one
-  stage in the address generators, two 32-bit adds in one stage in the
-  epilogue's saturating C add, a leading-zero count and 48-bit shift in one
-  stage of the epilogue multiplier, 16:1 muxes ahead of the cursor step in
+  stage in the address generators, 16:1 muxes ahead of the cursor step in
   the AXI read data path, and a one-cycle 32 × 256-bit drain mux in the row
   accumulate units.
 - Coverage (90% of lines and branches) and the SymbiYosys proofs are not
@@ -142,8 +136,11 @@ RING_TAIL write.
   C gate from being exercised in the pipeline model.
 - The MXFP4 1 × 16 block (M = 32, N = 512, B transposed) of the first design
   review finding has no top-level test. The 1 × 15 block with Kp = 256 has.
-- A job with column scale or bias waits at every block boundary until the
-  previous block has left the epilogue, because there is one vector buffer.
+- A job with column scale or bias holds the first drain of every block until
+  the previous block has left the epilogue and the new vectors have arrived,
+  because there is one vector buffer. At M = N = 512 and K = 1,024 the wait
+  is hidden behind compute (98.8% with and without vectors), and shapes with
+  one K panel per block have not been measured.
 - Jobs with short K stall on tile slots: the C gate holds a job's drains
   until the previous job's record is back, so many small jobs in a row reach
   about two thirds of peak in the sequencer's own testbench.
