@@ -24,8 +24,9 @@ one cycle per event. All units share ``clk`` and the synchronous active-low
 
 The hold rule has one exception. A command or request of a tag that has just
 been poisoned may be withdrawn before its handshake (``rq_valid``,
-``seg_valid``, ``wq_valid``, ``done_valid`` on an abort), and ``job_valid`` is
-withdrawn while an error done is offered or an abort is under way. Receivers
+``seg_valid``, ``done_valid`` on an abort), a burst header of such a tag may
+change into a drop (``wq_drop``), and ``job_valid`` is withdrawn while an error
+done is offered or an abort is under way. Receivers
 never rely on such an offer being held.
 
 Bit ranges in the tables below are those of the full-size design. Every
@@ -255,8 +256,16 @@ the 16:1 ID muxes, so the cursor step never follows the muxes.
 Writes: epilogue and host to AXI master
 ---------------------------------------
 
-The epilogue hands complete bursts to the AXI master. It presents a burst only
-when every beat of it is buffered, and then offers the beats with no gap.
+The epilogue hands each beat of C to the AXI master as soon as the beat and
+every beat before it are packed, and gives the burst header once it has taken
+the burst's last beat. The header can therefore reach the master before, with
+or after its beats. Beats and headers come in the same order, and a header
+claims the next ``wq_len`` + 1 beats that no earlier header has claimed. The
+AXI master's write buffer is the only point where a burst waits for all of its
+beats. The master issues a data address only when every beat of the burst is
+in the buffer (the last one may enter in the cycle of the issue, and the
+address leaves a cycle later), so W data never waits on the epilogue and an
+issued burst can always finish.
 
 .. list-table::
    :header-rows: 1
@@ -268,13 +277,18 @@ when every beat of it is buffered, and then offers the beats with no gap.
    * - ``wq_addr[47:0]``, ``wq_len[3:0]``, ``wq_job[1:0]``
      - 32-byte aligned address, beats minus one, tag. The burst does not
        cross 4 KiB.
+   * - ``wq_drop``
+     - With the header: the burst is not written. The master discards its
+       beats once they are all in the buffer, issues no address for it, and
+       does not count it in ``wr_pending``.
    * - ``wd_valid``, ``wd_ready``
-     - Beat
-   * - ``wd_data[255:0]``, ``wd_strb[31:0]``, ``wd_last``
-     - Beat data, strobes, last beat of the burst
+     - Beat. ``wd_ready`` is low only while the write buffer is full.
+   * - ``wd_data[255:0]``, ``wd_strb[31:0]``
+     - Beat data and strobes
    * - ``wr_pending[3:0]``
-     - Per tag: a header of that tag has been accepted and its response has not
-       arrived. It rises in the cycle after the header handshake.
+     - Per tag: a header of that tag without ``wq_drop`` has been accepted and
+       its response has not arrived. It rises in the cycle after the header
+       handshake.
    * - ``wdone_valid``, ``wdone_job[1:0]``, ``wdone_resp[1:0]``
      - Pulse per data burst response
    * - ``rec_valid``, ``rec_ready``, ``rec_addr[47:0]``, ``rec_data[255:0]``
@@ -283,6 +297,16 @@ when every beat of it is buffered, and then offers the beats with no gap.
    * - ``rec_done_valid``, ``rec_done_resp[1:0]``
      - Pulse per record write response, registered like ``wdone_valid`` in
        the cycle after the B handshake
+
+The write buffer holds 32 beats, two bursts of 16. Because beats arrive in
+header order, the oldest burst that has not been issued always fits in the
+buffer, so the buffer cannot fill with beats that wait on each other.
+
+A burst of a poisoned job is dropped rather than written. When the epilogue
+meets a poisoned row while a burst is open, it sends the beats it has handed
+over so far under a header with ``wq_drop`` and skips the rest of the row. A
+header of a job poisoned while it waits in the epilogue is sent with
+``wq_drop`` as well. A header the master has already accepted is written.
 
 Compute: sequencer to scratchpad
 --------------------------------
@@ -473,12 +497,69 @@ column scale of block column c is in vector word c/8 and the bias in word
 Memories
 --------
 
-Besides the memories of the architecture, the epilogue holds a staging
-buffer of 256 beats (two 128 × 288 RAMs, about 9 KiB) so that two rows of a
-1 × 16 FP32 block can be packed at once, two 2 KiB vector RAMs for column
-scales and biases, and the 8 KiB C-input ring. The AXI master holds a write
-buffer of 32 beats.
+Besides the memories of the architecture, the epilogue holds a reorder
+buffer of 256 beats (two 128 × 288 RAMs, about 9 KiB), two 2 KiB vector RAMs
+for column scales and biases, and the 8 KiB C-input ring. Each row reserves its
+beats in the reorder buffer before its first word is converted, so two rows of
+a 1 × 16 FP32 block can be packed at once, and each beat leaves it in address
+order as soon as the beats before it are present. The AXI master holds a
+write buffer of 32 beats.
 
 Every RAM is reached through ``bmx_ram_sp`` (single port, one-cycle read) or
 ``bmx_ram_1r1w`` (one read and one write port, one-cycle read). Flip-flop queues
 use ``bmx_fifo``.
+
+Latency budget
+--------------
+
+The latency target is measured by the ``latency`` test (``make test``): one
+32×32×32 INT8 job with dense layouts, INT32 output, 200-cycle reads and
+50-cycle write responses, timed from the RING_TAIL write to ``irq``. The rows
+come from a trace of the unit interfaces in that test (seed 12) and count
+cycles after the RING_TAIL write. The job took 894 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - From
+     - To
+     - Cycles
+   * - Drain, first to last accumulator word into the epilogue
+     - 632
+     - 759
+     - 127
+   * - Conversion and packing of the last word, to its beat in the write
+       buffer
+     - 759
+     - 769
+     - 10
+   * - Write data, to the last data beat on W
+     - 769
+     - 787
+     - 18
+   * - Last data write response
+     - 787
+     - 838
+     - 51
+   * - Job done and completion record address
+     - 838
+     - 842
+     - 4
+   * - Record write response
+     - 842
+     - 893
+     - 51
+   * - Interrupt
+     - 893
+     - 894
+     - 1
+
+A word of a job without column scale, bias or C input takes 5 cycles through
+the conversion, and 2 if it is an integer that stays one (INT32 or INT8
+output), against 23 with any of those steps. The 10 cycles of the last word
+are its queue entry, the 2 conversion stages, the packing stage, the reorder
+buffer and its output queue, and the wait behind the last beat of the row
+drained alongside it. The W channel runs without a gap from the first data
+address, so the last data beat leaves one burst after the last beat enters the
+buffer.
