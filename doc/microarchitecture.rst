@@ -58,7 +58,9 @@ Job context, poison and flush
      - seq
      - Level, one bit per tag. Units start no new work for a poisoned tag and
        drop queued work of that tag. Work already handed to the AXI port
-       finishes.
+       finishes. The AXI master takes the level through a register, so it
+       can still issue one burst of the tag in the cycle the bit rises, and
+       that burst finishes like any other.
    * - ``flush``
      - seq
      - Pulse once every unit reports idle after an error. Units clear their

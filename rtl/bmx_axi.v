@@ -97,6 +97,18 @@ module bmx_axi (
 
   localparam IDS = `BMX_RD_IDS;
 
+  // poison through a register, because it fans out to every read ID and
+  // slot. A request that meets it one cycle late is truncated like any other.
+  reg [`BMX_JOBS-1:0] poison_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      poison_reg <= {`BMX_JOBS{1'b0}};
+    end else begin
+      poison_reg <= poison;
+    end
+  end
+
   wire                          ctx_push;
   wire [         `BMX_ID_W-1:0] ctx_id;
   wire [`BMX_BEAT_OFFSET_W-1:0] ctx_offset;
@@ -133,7 +145,7 @@ module bmx_axi (
       .dq_addr      (dq_addr),
       .dq_bytes     (dq_bytes),
       .dq_dest_addr (dq_dest_addr),
-      .poison       (poison),
+      .poison       (poison_reg),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
