@@ -1,5 +1,5 @@
-# Balsamroot-MXU build targets: lint, elab and test run in CI; model, synth
-# and pnr run outside it.
+# Balsamroot-MXU build targets: lint, elab, test, formal and mutants run in
+# CI; model, synth and pnr run outside it.
 
 SHELL := /bin/bash
 BUILD ?= build
@@ -7,7 +7,7 @@ JOBS ?= 4
 INC := -Irtl/include
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test test-unit test-top test-perf mutants mutants-all model synth clean
+.PHONY: all lint elab test test-unit test-top test-perf formal mutants mutants-all model synth clean
 
 all: lint elab test
 
@@ -35,6 +35,10 @@ test-top:
 
 test-perf:
 	REUSE=1 dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/perf.list $(JOBS)
+
+# SymbiYosys proofs at small sizes, four tasks at a time
+formal:
+	dv/scripts/run_formal.sh $(BUILD)/formal 4
 
 # mutant rows of the units whose share is complete: the array and the row
 # accumulate units (row 16 is waived as equivalent, see the mutants page)

@@ -1,0 +1,25 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang bmx_racc_drain.v bmx_fifo.v bmx_racc_drain_formal.sv --top bmx_racc_drain_formal
+prep -top bmx_racc_drain_formal
+flatten
+select -set cone t:$check t:$assert %u t:$assume %u %ci*
+delete bmx_racc_drain_formal/* @cone %d
+select -clear
+opt_clean
+memory_map
+bmuxmap
+demuxmap
+opt -fast
+setundef -anyseq
+
+[files]
+rtl/bmx_racc_drain.v
+rtl/bmx_fifo.v
+rtl/include/bmx_defs.vh
+dv/formal/bmx_racc_drain_formal.sv

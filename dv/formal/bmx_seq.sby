@@ -1,0 +1,30 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang bmx_seq.v bmx_seq_shape.v bmx_kp_table.v bmx_seq_load.v bmx_seq_cmp.v bmx_seq_drain.v bmx_fifo.v bmx_seq_formal.sv --top bmx_seq_formal
+prep -top bmx_seq_formal
+flatten
+select -set cone t:$check t:$assert %u t:$assume %u %ci*
+delete bmx_seq_formal/* @cone %d
+select -clear
+opt_clean
+memory_map
+bmuxmap
+demuxmap
+opt -fast
+setundef -anyseq
+
+[files]
+rtl/bmx_seq.v
+rtl/bmx_seq_shape.v
+rtl/bmx_kp_table.v
+rtl/bmx_seq_load.v
+rtl/bmx_seq_cmp.v
+rtl/bmx_seq_drain.v
+rtl/bmx_fifo.v
+rtl/include/bmx_defs.vh
+dv/formal/bmx_seq_formal.sv
