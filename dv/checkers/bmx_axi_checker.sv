@@ -55,6 +55,8 @@ module bmx_axi_checker (
 
     input logic rw_valid,
     input logic rdone_valid,
+    input logic [`BMX_JOB_W-1:0] rdone_job,
+    input logic [`BMX_DEST_W-1:0] rdone_dest,
 
     input logic                        wq_valid,
     input logic                        wq_ready,
@@ -66,12 +68,14 @@ module bmx_axi_checker (
     input logic                        wd_last,
     input logic [       `BMX_JOBS-1:0] wr_pending,
     input logic                        wdone_valid,
+    input logic [      `BMX_JOB_W-1:0] wdone_job,
     input logic                        rec_valid,
     input logic                        rec_ready,
     input logic [     `BMX_ADDR_W-1:0] rec_addr,
     input logic                        rec_done_valid,
 
-    input logic axi_idle
+    input logic [`BMX_JOBS-1:0] poison,
+    input logic                 axi_idle
 );
 
   localparam IDS = `BMX_RD_IDS;
@@ -327,6 +331,37 @@ module bmx_axi_checker (
   a_full_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_wr.issue_data |-> u_wr.full_bursts_reg != 6'd0);
+
+  // one completion per request, one response per data burst, and the
+  // pending flag of a tag exactly while one of its bursts waits for it
+  int requests_open;
+  int bursts_open[`BMX_JOBS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      requests_open <= 0;
+      foreach (bursts_open[j]) bursts_open[j] <= 0;
+    end else begin
+      requests_open <= requests_open + ((rq_valid && rq_ready) ? 1 : 0) +
+          ((dq_valid && dq_ready) ? 1 : 0) - (rdone_valid ? 1 : 0);
+      for (int j = 0; j < `BMX_JOBS; j++) begin
+        bursts_open[j] <= bursts_open[j] + ((wq_valid && wq_ready && wq_job == j) ? 1 : 0) -
+            ((wdone_valid && wdone_job == j) ? 1 : 0);
+      end
+    end
+  end
+
+  a_rdone_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) rdone_valid |-> requests_open > 0);
+
+  a_wdone_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) wdone_valid |-> bursts_open[wdone_job] > 0);
+
+  for (genvar j = 0; j < `BMX_JOBS; j++) begin : g_pending
+    a_pending_bursts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_pending[j] == ((bursts_open[j] - ((wdone_valid && wdone_job == j) ? 1 : 0)) != 0));
+  end
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)

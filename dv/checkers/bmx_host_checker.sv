@@ -43,6 +43,7 @@ module bmx_host_checker (
     input logic [`BMX_INDEX_W-1:0] job_index,
     input logic                    done_valid,
     input logic                    done_ready,
+    input logic [  `BMX_ERR_W-1:0] done_code,
     input logic                    job_abort,
 
     // unit state
@@ -72,18 +73,33 @@ module bmx_host_checker (
   logic [2:0] desc_reads_reg;
   logic record_out_reg;
   logic [INDEX_W-1:0] next_hand_reg;
+  logic [INDEX_W-1:0] next_record_reg;
+  logic good_owed_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      desc_reads_reg <= '0;
-      record_out_reg <= 1'b0;
-      next_hand_reg  <= '0;
+      desc_reads_reg  <= '0;
+      record_out_reg  <= 1'b0;
+      next_hand_reg   <= '0;
+      next_record_reg <= '0;
+      good_owed_reg   <= 1'b0;
     end else begin
       desc_reads_reg <= desc_reads_reg + 3'(dq_valid && dq_ready) - 3'(rdone_desc);
       if (rec_valid && rec_ready) begin
         record_out_reg <= 1'b1;
       end else if (rec_done_valid) begin
         record_out_reg <= 1'b0;
+      end
+      if (ring_reset) begin
+        next_record_reg <= '0;
+      end else if (rec_valid && rec_ready) begin
+        next_record_reg <= (rec_index + INDEX_ONE) & ring_mask;
+      end
+      if (done_valid && done_ready && done_code == `BMX_ERR_NONE && !job_abort &&
+          !(rec_valid && rec_ready)) begin
+        good_owed_reg <= 1'b1;
+      end else if (rec_valid && rec_ready && rec_code == `BMX_ERR_NONE) begin
+        good_owed_reg <= 1'b0;
       end
       if (ring_reset) begin
         next_hand_reg <= '0;
@@ -178,6 +194,16 @@ module bmx_host_checker (
   a_rec_ring_order :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rec_valid |-> rec_index == ring_head && rec_count == job_count + 32'd1);
+  // one record per ring entry, none skipped or repeated, and a good record
+  // only for a good done, one at a time
+  a_rec_next :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> rec_index == next_record_reg);
+  a_rec_good_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rec_valid && rec_code == `BMX_ERR_NONE |-> good_owed_reg);
+  a_one_good_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   good_owed_reg |-> !(done_valid && done_ready && done_code == `BMX_ERR_NONE && !job_abort));
   a_rec_busy :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> busy);
   a_error_record_halted :

@@ -119,6 +119,9 @@ module bmx_racc_checker #(
     input wire                    ep_last,
     input wire                    out_push,
     input wire                    out_room,
+    input wire [   `BMX_JOBS-1:0] poison,
+    input wire [        ROWS-1:0] drain_read,
+    input wire [ `BMX_ACC_AW-1:0] drain_addr,
     input wire                    racc_idle
 );
 
@@ -222,6 +225,63 @@ module bmx_racc_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (ep_valid && ep_ready) |-> (ep_row[4:1] >= pair_reg))
   else $error("row %0d after a later pair", ep_row);
 
+  // every word of a drain command is read once, and all of them by its done
+  typedef struct packed {
+    logic [`BMX_JOB_W-1:0]  job;
+    logic [`BMX_SLOT_W-1:0] slot0;
+    logic [4:0]             bn;
+    logic [5:0]             mv;
+  } drain_cmd_t;
+
+  drain_cmd_t drain_cmds[$];
+  logic [`BMX_ACC_WORDS-1:0] words_read[ROWS];
+  logic [`BMX_ACC_WORDS-1:0] words_now[ROWS];
+  logic [ROWS-1:0] words_complete;
+
+  function automatic logic [`BMX_ACC_WORDS-1:0] cmd_words(drain_cmd_t cmd);
+    logic [`BMX_ACC_WORDS-1:0] words = '0;
+    for (int t = 0; t < cmd.bn; t++) begin
+      for (int w = 0; w < `BMX_ACC_WORDS_PER_TILE_ROW; w++) begin
+        words[((32'(cmd.slot0)+t)%`BMX_SLOTS)*`BMX_ACC_WORDS_PER_TILE_ROW+w] = 1'b1;
+      end
+    end
+    return words;
+  endfunction
+
+  always_comb begin
+    for (int u = 0; u < ROWS; u++) begin
+      words_now[u] = words_read[u] | (drain_read[u] ? (64'd1 << drain_addr) : 64'd0);
+      words_complete[u] = drain_cmds.size() == 0 || poison[drain_cmds[0].job] ||
+          words_now[u] == ((u < int'(drain_cmds[0].mv)) ? cmd_words(drain_cmds[0]) : '0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      drain_cmds.delete();
+      foreach (words_read[u]) words_read[u] <= '0;
+    end else begin
+      if (dr_done && drain_cmds.size() > 0) begin
+        void'(drain_cmds.pop_front());
+        foreach (words_read[u]) words_read[u] <= '0;
+      end else begin
+        foreach (words_read[u]) words_read[u] <= words_now[u];
+      end
+      if (dr_valid && dr_ready) drain_cmds.push_back('{dr_job, dr_slot0, dr_bn, dr_mv});
+    end
+  end
+
+  for (genvar u = 0; u < ROWS; u++) begin : g_drain_unit
+    a_drain_once :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+        drain_read[u] |-> !words_read[u][drain_addr])
+    else $error("row unit %0d drain word %0d read twice", u, drain_addr);
+
+    a_drain_complete :
+    assert property (@(posedge clk) disable iff (!rst_n || flush) dr_done |-> words_complete[u])
+    else $error("drain done with row unit %0d words %h read", u, words_now[u]);
+  end
+
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) racc_idle |-> !ep_valid)
   else $error("idle with a word on the epilogue port");
@@ -252,27 +312,30 @@ bind bmx_row_acc bmx_row_acc_checker u_row_acc_checker (
 bind bmx_racc bmx_racc_checker #(
     .ROWS(ROWS)
 ) u_racc_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .flush    (flush),
-    .row_valid(row_valid),
-    .grp_valid(grp_valid),
-    .dr_valid (dr_valid),
-    .dr_ready (dr_ready),
-    .dr_job   (dr_job),
-    .dr_slot0 (dr_slot0),
-    .dr_bn    (dr_bn),
-    .dr_mv    (dr_mv),
-    .dr_done  (dr_done),
-    .ep_valid (ep_valid),
-    .ep_ready (ep_ready),
-    .ep_job   (ep_job),
-    .ep_row   (ep_row),
-    .ep_word  (ep_word),
-    .ep_fp    (ep_fp),
-    .ep_data  (ep_data),
-    .ep_last  (ep_last),
-    .out_push (u_drain.read_valid_reg),
-    .out_room (u_drain.u_out_fifo.s_ready),
-    .racc_idle(racc_idle)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .row_valid (row_valid),
+    .grp_valid (grp_valid),
+    .dr_valid  (dr_valid),
+    .dr_ready  (dr_ready),
+    .dr_job    (dr_job),
+    .dr_slot0  (dr_slot0),
+    .dr_bn     (dr_bn),
+    .dr_mv     (dr_mv),
+    .dr_done   (dr_done),
+    .ep_valid  (ep_valid),
+    .ep_ready  (ep_ready),
+    .ep_job    (ep_job),
+    .ep_row    (ep_row),
+    .ep_word   (ep_word),
+    .ep_fp     (ep_fp),
+    .ep_data   (ep_data),
+    .ep_last   (ep_last),
+    .out_push  (u_drain.read_valid_reg),
+    .out_room  (u_drain.u_out_fifo.s_ready),
+    .poison    (poison),
+    .drain_read(drain_read),
+    .drain_addr(drain_addr),
+    .racc_idle (racc_idle)
 );

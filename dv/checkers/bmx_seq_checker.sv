@@ -38,6 +38,8 @@ module bmx_seq_checker (
     input logic [    `BMX_DEST_W-1:0] rdone_dest,
     input logic                       rdone_spad_half,
     input logic                       rdone_scale_half,
+    input logic [     `BMX_JOB_W-1:0] rdone_job,
+    input logic [                1:0] rdone_resp,
 
     input logic                     cmp_valid,
     input logic                     cmp_ready,
@@ -76,8 +78,13 @@ module bmx_seq_checker (
     input logic                       st_first,
     input logic                       st_done,
     input logic [     `BMX_JOB_W-1:0] st_done_job,
+    input logic [      `BMX_JOBS-1:0] wr_pending,
+    input logic                       wdone_valid,
+    input logic [     `BMX_JOB_W-1:0] wdone_job,
+    input logic [                1:0] wdone_resp,
 
     input logic units_idle,
+    input logic spad_idle,
 
     // internal state
     input logic [             1:0] state,
@@ -96,6 +103,7 @@ module bmx_seq_checker (
     input logic [`BMX_BANK_AW-1:0] a_words         [ 0:`BMX_JOBS-1],
     input logic [   `BMX_JOBS-1:0] trans_a,
     input logic [   `BMX_JOBS-1:0] trans_b,
+    input logic [   `BMX_JOBS-1:0] fence,
     input logic [             1:0] half_state      [           0:1],
     input logic                    load_start,
     input logic                    load_fill_half,
@@ -274,6 +282,59 @@ module bmx_seq_checker (
     assert property (!flush && poison[t] && tag_valid[t] |=> poison[t]);
   end
 
+  // a half is read from its first command until its release is answered or
+  // the feeders go idle, and no load is sent to it meanwhile
+  logic [1:0] reading_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      reading_reg <= 2'b00;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        if (spad_idle || (half_free && half_free_id == 1'(h))) reading_reg[h] <= 1'b0;
+        if (cmp_valid && cmp_ready && cmp_half == 1'(h)) reading_reg[h] <= 1'b1;
+      end
+    end
+  end
+
+  a_ld_half_unread :
+  assert property (ld_valid |-> !reading_reg[ld_half]);
+
+  // error responses seen by each job since it was accepted
+  logic [`BMX_JOBS-1:0] error_reg;
+  logic [`BMX_JOBS-1:0] error_now;
+  logic [`BMX_JOBS-1:0] wr_pending_past_reg;
+
+  always_comb begin
+    for (int t = 0; t < `BMX_JOBS; t++) begin
+      error_now[t] = error_reg[t] || (wdone_valid && wdone_resp[1] && wdone_job == 2'(t)) ||
+                     (rdone_valid && rdone_resp[1] && rdone_dest != `BMX_DEST_DESC &&
+                      rdone_job == 2'(t));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_pending_past_reg <= wr_pending;
+    if (!rst_n) begin
+      error_reg <= '0;
+    end else begin
+      error_reg <= error_now & tag_valid;
+      if (accept) error_reg[tail] <= 1'b0;
+    end
+  end
+
+  // a good done only after the job's stores and its last write response, and
+  // never for a job that has seen an error response
+  a_done_written :
+  assert property (done_valid && (state != SEQ_REPORT) |->
+                   (stores[head] == 6'd0) && !wr_pending[head] && !wr_pending_past_reg[head]);
+  a_done_clean :
+  assert property (done_valid && (state != SEQ_REPORT) |-> !error_now[head]);
+
+  // a fenced job loads only once every earlier job has its good record
+  a_fence :
+  assert property (ld_valid && fence[ld_job] && !poison[ld_job] |-> (ld_job == head) && (records == 2'd0));
+
   // done and flush
   a_done_order :
   assert property (done_valid && (state != SEQ_REPORT) |->
@@ -324,6 +385,8 @@ bind bmx_seq bmx_seq_checker u_seq_checker (
     .rdone_dest      (rdone_dest),
     .rdone_spad_half (rdone_addr[11]),
     .rdone_scale_half(rdone_addr[7]),
+    .rdone_job       (rdone_job),
+    .rdone_resp      (rdone_resp),
     .cmp_valid       (cmp_valid),
     .cmp_ready       (cmp_ready),
     .cmp_job         (cmp_job),
@@ -359,7 +422,12 @@ bind bmx_seq bmx_seq_checker u_seq_checker (
     .st_first        (st_first),
     .st_done         (st_done),
     .st_done_job     (st_done_job),
+    .wr_pending      (wr_pending),
+    .wdone_valid     (wdone_valid),
+    .wdone_job       (wdone_job),
+    .wdone_resp      (wdone_resp),
     .units_idle      (units_idle),
+    .spad_idle       (spad_idle),
     .state           (state_reg),
     .head            (head_reg),
     .tail            (tail_reg),
@@ -376,6 +444,7 @@ bind bmx_seq bmx_seq_checker u_seq_checker (
     .a_words         (job_a_words_reg),
     .trans_a         (job_trans_a_reg),
     .trans_b         (job_trans_b_reg),
+    .fence           (job_fence_reg),
     .half_state      (u_load.half_state_reg),
     .load_start      (u_load.start),
     .load_fill_half  (u_load.fill_half_reg),

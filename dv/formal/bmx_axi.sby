@@ -1,3 +1,7 @@
+[tasks]
+read
+write
+
 [options]
 mode prove
 
@@ -5,7 +9,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang bmx_axi.v bmx_axi_rd_issue.v bmx_axi_rd_data.v bmx_axi_wr.v bmx_fifo.v bmx_ram_1r1w.v bmx_ram_sp.v bmx_axi_formal.sv --top bmx_axi_formal
+read: read_slang -DFORMAL_READ bmx_axi.v bmx_axi_rd_issue.v bmx_axi_rd_data.v bmx_axi_wr.v bmx_fifo.v bmx_ram_1r1w.v bmx_ram_sp.v bmx_axi_formal.sv --top bmx_axi_formal
+write: read_slang bmx_axi.v bmx_axi_rd_issue.v bmx_axi_rd_data.v bmx_axi_wr.v bmx_fifo.v bmx_ram_1r1w.v bmx_ram_sp.v bmx_axi_formal.sv --top bmx_axi_formal
 prep -top bmx_axi_formal
 flatten
 select -set cone t:$check t:$assert %u t:$assume %u %ci*
@@ -17,6 +22,12 @@ bmuxmap
 demuxmap
 techmap
 opt -fast
+simplemap t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$mux
+opt_clean
+select -set cone t:$check t:$assert %u t:$assume %u %ci*
+delete bmx_axi_formal/* @cone %d
+select -clear
+opt_clean
 setundef -anyseq
 
 [files]

@@ -234,7 +234,18 @@ module bmx_axi_formal (
   end
 
   wire [REQS-1:0] req_hit = req_match[0] ? 2'b01 : req_match[1] ? 2'b10 : 2'b00;
-  wire [REQS-1:0] req_left = req_valid_reg & ~(rdone_valid ? req_hit : 2'b00);
+  // a request of a poisoned job may be dropped, so it is forgotten once the
+  // port is idle
+  reg [REQS-1:0] req_dropped;
+
+  always @(*) begin
+    for (i = 0; i < REQS; i = i + 1) begin
+      req_dropped[i] = axi_idle && req_dest_reg[i] != `BMX_DEST_DESC &&
+                       (poison[req_job_reg[i]] || poison_reg[req_job_reg[i]]);
+    end
+  end
+
+  wire [REQS-1:0] req_left = req_valid_reg & ~(rdone_valid ? req_hit : 2'b00) & ~req_dropped;
   wire req_free = req_left[0] ? 1'b1 : 1'b0;
   wire [JOB_W-1:0] new_job = rq_fire ? rq_job : {JOB_W{1'b0}};
 
@@ -373,24 +384,21 @@ module bmx_axi_formal (
     end
   end
 
-  // memory: write responses only for bursts whose address and last beat
-  // have both gone out
+  // memory: write responses only for issued bursts (the memory may answer
+  // before the last beat, which only widens what is checked)
   reg [3:0] aw_out_reg;
-  reg [3:0] w_out_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_out_reg <= 4'd0;
-      w_out_reg  <= 4'd0;
     end else begin
       aw_out_reg <= aw_out_reg + {3'd0, aw_fire} - {3'd0, b_fire};
-      w_out_reg  <= w_out_reg + {3'd0, w_fire && m_axi_wlast} - {3'd0, b_fire};
     end
   end
 
   always @(*) begin
     if (rst_n) begin
-      assume (!m_axi_bvalid || (aw_out_reg != 4'd0 && w_out_reg != 4'd0));
+      assume (!m_axi_bvalid || aw_out_reg != 4'd0);
     end
   end
 
@@ -464,18 +472,6 @@ module bmx_axi_formal (
     end
   end
 
-  genvar j;
-  generate
-    for (j = 0; j < JOBS; j = j + 1) begin : g_pending
-      always @(posedge clk) begin
-        if (rst_n && !init_reg) begin
-          a_pending : assert (wr_pending[j] == ((writes_reg[j] -
-                                                 {3'd0, wdone_valid && wdone_job == j}) != 4'd0));
-        end
-      end
-    end
-  endgenerate
-
   // cycles that a request has waited with every issued burst answered
   reg [4:0] wait_reg;
   wire starved = req_valid_reg != {REQS{1'b0}} && ar_valid_reg == {BURSTS{1'b0}} &&
@@ -489,17 +485,22 @@ module bmx_axi_formal (
     end
   end
 
+`ifdef FORMAL_READ
   always @(posedge clk) begin
     if (rst_n && !init_reg) begin
       // every read completion belongs to an open request, and each request
-      // gets one
+      // gets one within a bound once its bursts are answered
       a_rdone_owed : assert (!rdone_valid || req_hit != {REQS{1'b0}});
       a_rw_owed : assert (!rw_valid || (req_valid_reg[0] && req_dest_reg[0] == rw_dest) ||
                           (req_valid_reg[1] && req_dest_reg[1] == rw_dest));
-      a_read_idle : assert (!axi_idle || req_valid_reg == {REQS{1'b0}} ||
-                            (poison != {JOBS{1'b0}}));
+      a_read_idle : assert (!axi_idle || (req_valid_reg & ~req_dropped) == {REQS{1'b0}});
       a_read_progress : assert (wait_reg < 5'd12);
-      // every write burst gets one response, and wr_pending follows them
+    end
+  end
+`else
+  always @(posedge clk) begin
+    if (rst_n && !init_reg) begin
+      // every write burst gets one response, and the record its own
       a_wdone_owed : assert (!wdone_valid || writes_reg[wdone_job] != 4'd0);
       a_write_idle : assert (!axi_idle || (writes_reg[0] == 4'd0 && writes_reg[1] == 4'd0 &&
                                            writes_reg[2] == 4'd0 && writes_reg[3] == 4'd0 &&
@@ -507,5 +508,19 @@ module bmx_axi_formal (
       a_rec_done_owed : assert (!rec_done_valid || rec_out_reg);
     end
   end
+
+  // wr_pending follows the bursts of its tag
+  genvar j;
+  generate
+    for (j = 0; j < JOBS; j = j + 1) begin : g_pending
+      always @(posedge clk) begin
+        if (rst_n && !init_reg) begin
+          a_pending : assert (wr_pending[j] == ((writes_reg[j] -
+                                                 {3'd0, wdone_valid && wdone_job == j}) != 4'd0));
+        end
+      end
+    end
+  endgenerate
+`endif
 
 endmodule

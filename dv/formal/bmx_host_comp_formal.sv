@@ -87,7 +87,7 @@ module bmx_host_comp_formal (
       .done_code     (done_code),
       .done_resp     (done_resp),
       .rec_ok        (rec_ok),
-      .abort         (job_abort),
+      .job_abort     (job_abort),
       .seq_idle      (seq_idle),
       .axi_idle      (axi_idle),
       .rec_valid     (rec_valid),

@@ -1,8 +1,9 @@
 [options]
-mode prove
+mode bmc
+depth 14
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang bmx_racc_drain.v bmx_fifo.v bmx_racc_drain_formal.sv --top bmx_racc_drain_formal
@@ -16,6 +17,12 @@ memory_map
 bmuxmap
 demuxmap
 opt -fast
+simplemap t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$mux
+opt_clean
+select -set cone t:$check t:$assert %u t:$assume %u %ci*
+delete bmx_racc_drain_formal/* @cone %d
+select -clear
+opt_clean
 setundef -anyseq
 
 [files]

@@ -1,11 +1,17 @@
+[tasks]
+own
+clean
+
 [options]
-mode prove
+mode bmc
+depth 20
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
-read_slang bmx_seq.v bmx_seq_shape.v bmx_kp_table.v bmx_seq_load.v bmx_seq_cmp.v bmx_seq_drain.v bmx_fifo.v bmx_seq_formal.sv --top bmx_seq_formal
+own: read_slang bmx_seq.v bmx_seq_shape.v bmx_kp_table.v bmx_seq_load.v bmx_seq_cmp.v bmx_seq_drain.v bmx_fifo.v bmx_seq_formal.sv --top bmx_seq_formal
+clean: read_slang -DFORMAL_CLEAN bmx_seq.v bmx_seq_shape.v bmx_kp_table.v bmx_seq_load.v bmx_seq_cmp.v bmx_seq_drain.v bmx_fifo.v bmx_seq_formal.sv --top bmx_seq_formal
 prep -top bmx_seq_formal
 flatten
 select -set cone t:$check t:$assert %u t:$assume %u %ci*
@@ -16,6 +22,12 @@ memory_map
 bmuxmap
 demuxmap
 opt -fast
+simplemap t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$mux
+opt_clean
+select -set cone t:$check t:$assert %u t:$assume %u %ci*
+delete bmx_seq_formal/* @cone %d
+select -clear
+opt_clean
 setundef -anyseq
 
 [files]

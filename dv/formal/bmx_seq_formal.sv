@@ -109,7 +109,7 @@ module bmx_seq_formal (
       .done_code      (done_code),
       .done_resp      (done_resp),
       .rec_ok         (rec_ok),
-      .abort          (job_abort),
+      .job_abort      (job_abort),
       .seq_idle       (seq_idle),
       .ctx_valid      (ctx_valid),
       .ctx_job        (ctx_job),
@@ -377,6 +377,16 @@ module bmx_seq_formal (
     end
   end
 
+  // a write burst is handed over only while its store is open, at the
+  // latest in the cycle of the store's done
+  reg [JOBS-1:0] storing_reg;
+
+  always @(posedge clk) begin
+    for (i = 0; i < JOBS; i = i + 1) begin
+      storing_reg[i] <= stores_reg[i] != 3'd0;
+    end
+  end
+
   // only a command wakes a unit; the AXI master alone can also be woken by
   // descriptor reads, which no flush touches
   reg agen_idle_reg;
@@ -403,7 +413,7 @@ module bmx_seq_formal (
       assume (spad_idle || !spad_idle_reg || cmp_taken_reg);
       assume (racc_idle || !racc_idle_reg || dr_fire_reg || !spad_idle_reg);
       assume (epi_idle || !epi_idle_reg || st_fire_reg || !racc_idle_reg || !agen_idle_reg);
-      assume ((wr_pending & ~wr_pending_past_reg) == {JOBS{1'b0}} || !epi_idle_reg);
+      assume ((wr_pending & ~wr_pending_past_reg & ~storing_reg) == {JOBS{1'b0}});
     end
   end
 
@@ -422,6 +432,53 @@ module bmx_seq_formal (
     if (rst_n) begin
       assume (!rec_ok || records_reg != 2'd0);
       assume (!job_abort || records_reg != 2'd0);
+    end
+  end
+
+  // tile slots: first panel on a free slot, later panels on its own slot,
+  // drained once after the last panel, free again at the drain's done
+  localparam [1:0] SLOT_FREE = 2'd0;
+  localparam [1:0] SLOT_ACCUMULATING = 2'd1;
+  localparam [1:0] SLOT_FINISHED = 2'd2;
+  localparam [1:0] SLOT_DRAINING = 2'd3;
+  localparam USED = 4;
+
+  reg [1:0] slot_reg[0:USED-1];
+  reg [USED-1:0] drain_mask_reg[0:2];
+  wire [USED+1:0] dr_span = ({{USED{1'b0}}, 2'b11} >> (2'd2 - dr_bn[1:0])) << dr_slot0[1:0];
+  wire [USED-1:0] dr_mask = dr_span[USED-1:0];
+  reg [USED-1:0] dr_finished;
+
+  always @(*) begin
+    for (i = 0; i < USED; i = i + 1) begin
+      dr_finished[i] = !dr_mask[i] || slot_reg[i] == SLOT_FINISHED;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      for (i = 0; i < USED; i = i + 1) begin
+        slot_reg[i] <= SLOT_FREE;
+      end
+    end else begin
+      for (i = 0; i < USED; i = i + 1) begin
+        if (cmp_fire && cmp_slot == i) begin
+          slot_reg[i] <= cmp_last ? SLOT_FINISHED : SLOT_ACCUMULATING;
+        end
+        if (dr_fire && dr_mask[i]) begin
+          slot_reg[i] <= SLOT_DRAINING;
+        end
+        if (dr_done && drain_mask_reg[0][i]) begin
+          slot_reg[i] <= SLOT_FREE;
+        end
+      end
+      if (dr_done) begin
+        drain_mask_reg[0] <= drain_mask_reg[1];
+        drain_mask_reg[1] <= drain_mask_reg[2];
+      end
+      if (dr_fire) begin
+        drain_mask_reg[drains_reg[1:0]-{1'b0, dr_done}] <= dr_mask;
+      end
     end
   end
 
@@ -449,6 +506,14 @@ module bmx_seq_formal (
   end
 
   // properties
+`ifdef FORMAL_CLEAN
+  always @(posedge clk) begin
+    if (rst_n && !init_reg) begin
+      // no good done for a job that has seen an error response
+      a_done_clean : assert (!(done_valid && done_code == `BMX_ERR_NONE) || !error_now[oldest_reg]);
+    end
+  end
+`else
   always @(posedge clk) begin
     if (rst_n && !init_reg) begin
       // no load of a half that is still being read
@@ -464,8 +529,17 @@ module bmx_seq_formal (
       a_done_stored : assert (!(done_valid && done_code == `BMX_ERR_NONE) ||
                               (stores_reg[oldest_reg] == 3'd0 && !wr_pending[oldest_reg] &&
                                !wr_pending_past_reg[oldest_reg]));
-      // no good done for a job that has seen an error response
-      a_done_clean : assert (!(done_valid && done_code == `BMX_ERR_NONE) || !error_now[oldest_reg]);
+      // slot ownership
+      a_slot_range : assert (!cmp_valid || cmp_slot < USED);
+      a_slot_first_free : assert (!(cmp_fire && cmp_first) || slot_reg[cmp_slot[1:0]] == SLOT_FREE);
+      a_slot_own : assert (!(cmp_fire && !cmp_first) ||
+                           slot_reg[cmp_slot[1:0]] == SLOT_ACCUMULATING);
+      a_drain_finished : assert (!dr_valid || poison[dr_job] ||
+                                 (dr_bn != 5'd0 && {1'b0, dr_slot0} + dr_bn <= USED &&
+                                  dr_finished == {USED{1'b1}}));
+      // a fenced job loads only once every earlier job has its record
+      a_fence : assert (!ld_valid || !fence_reg[ld_job] || poison[ld_job] ||
+                        (ld_job == oldest_reg && records_reg == 2'd0));
       // C gate: stores only for the oldest job, once the previous record is back
       a_store_gate : assert (!st_valid || poison[st_job] ||
                              (st_job == oldest_reg && records_reg == 2'd0));
@@ -474,5 +548,6 @@ module bmx_seq_formal (
                                         wr_pending == {JOBS{1'b0}}));
     end
   end
+`endif
 
 endmodule

@@ -16,6 +16,12 @@ memory_map
 bmuxmap
 demuxmap
 opt -fast
+simplemap t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$mux
+opt_clean
+select -set cone t:$check t:$assert %u t:$assume %u %ci*
+delete bmx_spad_formal/* @cone %d
+select -clear
+opt_clean
 setundef -anyseq
 
 [files]

@@ -6,7 +6,7 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(mkdir -p "${1:-$root/build/formal}" && cd "${1:-$root/build/formal}" && pwd)
 jobs=${2:-4}
-limit=${FORMAL_LIMIT:-240}
+export FORMAL_LIMIT=${FORMAL_LIMIT:-240}
 export TMPDIR=/tmp
 
 if ! command -v sby >/dev/null; then
@@ -14,13 +14,24 @@ if ! command -v sby >/dev/null; then
   exit 1
 fi
 
+# one line per task: the .sby file and its task name, if it has tasks
 cd "$root"
+tasks=$(for sby in dv/formal/*.sby; do
+  names=$(sed -n '/^\[tasks\]/,/^\[/p' "$sby" | sed -e '/^\[/d' -e '/^ *$/d')
+  if [ -z "$names" ]; then
+    echo "$sby"
+  else
+    for name in $names; do echo "$sby $name"; done
+  fi
+done)
+
 run_one() {
   local sby=$1
+  local task=${2:-}
   local name
-  name=$(basename "$sby" .sby)
+  name=$(basename "$sby" .sby)${task:+_$task}
   local start=$SECONDS
-  timeout "$limit" sby -f -d "$build/$name" "$sby" >"$build/$name.log" 2>&1
+  timeout "$FORMAL_LIMIT" sby -f -d "$build/$name" "$sby" $task >"$build/$name.log" 2>&1
   local status=$?
   local result=FAIL
   if [ "$status" -eq 0 ] && grep -q "DONE (PASS" "$build/$name.log"; then
@@ -29,15 +40,16 @@ run_one() {
     result=TIMEOUT
   fi
   echo "$name: $result in $((SECONDS - start)) s"
+  grep -h "failed assertion" "$build/$name.log" | sed 's/^.*summary: */    /'
   [ "$result" = PASS ]
 }
 export -f run_one
-export build limit
+export build
 
-ls dv/formal/*.sby | xargs -P "$jobs" -I{} bash -c 'run_one {}' >"$build/summary.txt"
+echo "$tasks" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ >"$build/summary.txt"
 status=$?
-sort "$build/summary.txt"
-total=$(ls dv/formal/*.sby | wc -l)
+cat "$build/summary.txt"
+total=$(echo "$tasks" | wc -l)
 passed=$(grep -c ': PASS' "$build/summary.txt")
 echo "$passed of $total proofs passed"
 [ "$status" -eq 0 ] && [ "$passed" -eq "$total" ]

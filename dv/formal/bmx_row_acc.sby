@@ -1,0 +1,35 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang bmx_row_acc.v bmx_racc_convert.v bmx_racc_fp_add.v bmx_racc_lzc.v bmx_ram_sp.v bmx_fifo.v bmx_row_acc_formal.sv --top bmx_row_acc_formal
+prep -top bmx_row_acc_formal
+flatten
+select -set cone t:$check t:$assert %u t:$assume %u %ci*
+delete bmx_row_acc_formal/* @cone %d
+select -clear
+opt_clean
+memory_map
+bmuxmap
+demuxmap
+opt -fast
+simplemap t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$mux
+opt_clean
+select -set cone t:$check t:$assert %u t:$assume %u %ci*
+delete bmx_row_acc_formal/* @cone %d
+select -clear
+opt_clean
+setundef -anyseq
+
+[files]
+rtl/bmx_row_acc.v
+rtl/bmx_racc_convert.v
+rtl/bmx_racc_fp_add.v
+rtl/bmx_racc_lzc.v
+rtl/bmx_ram_sp.v
+rtl/bmx_fifo.v
+rtl/include/bmx_defs.vh
+dv/formal/bmx_row_acc_formal.sv
