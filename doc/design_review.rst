@@ -57,8 +57,15 @@ to 14 come from a second review of the plan. A test named here runs in
        has finished. The resume restarts at the next descriptor with an empty
        pipeline.
      - ``error_last_panel``, ``malformed_prefetched``, ``chain`` and
-       ``make model`` (both models). The later job of ``error_last_panel``
-       has no C input.
+       ``make model`` (both models, the pipeline model with a second job
+       that has C input). The later job of ``error_last_panel`` has no C
+       input. ``make formal`` task ``bmx_seq_own`` proves to 20 cycles that
+       no load reaches a half under compute (``a_load_free_half``), that
+       stores wait at the C gate (``a_store_gate``) and that the flush
+       waits for every unit and every issued read and write
+       (``a_flush_idle``). Task ``bmx_seq_clean`` (``a_done_clean``) fails:
+       a job whose last write response is an error gets a good done, which
+       the test ``axi_write_error_last`` (known-issues list) repeats.
    * - 5
      - Infinity times zero was not NaN (E5M2 A(0,3) = +inf, B(3,0) = +0).
      - high
@@ -73,7 +80,11 @@ to 14 come from a second review of the plan. A test named here runs in
      - Read-modify-write takes two fixed phases of an 8-cycle frame. The drain
        uses the other phases and alternates between two row units.
      - The row accumulate checker's port assertion, on in every top-level test
-       and in ``utilization``
+       and in ``utilization``. ``make formal`` task ``bmx_row_acc`` proves,
+       unbounded, that read-modify-write uses only frame phases 6 and 0 and
+       never meets a drain read in an odd phase (``a_port_exclusive``), and
+       task ``bmx_racc_drain`` that the drain reads each unit only in its odd
+       phases (``a_read_phase``, bounded at 14 cycles).
    * - 7
      - The write side was missing from the budget. With BF16 output and a C
        stride of 1,024 bytes each tile row left as a 2-beat burst.

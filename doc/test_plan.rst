@@ -186,6 +186,10 @@ Tests
        write or on a descriptor read of the second of four jobs. The first
        job completes, the failed job gets its error record, the last two are
        discarded and run after the resume, and a clean queue follows.
+   * - ``axi_write_error_last``
+     - The same queue with the error on the last C burst of the second job,
+       so that its response is the last one the job waits for. The job must
+       get the C write error record (known-issues list).
    * - ``reset_traffic``
      - Reset at three points of a four-job queue, a register write or read
        in the first cycle after reset, memory readies held high through

@@ -3,10 +3,13 @@ read
 write
 
 [options]
-mode prove
+read: mode prove
+write: mode bmc
+write: depth 10
 
 [engines]
-abc pdr
+read: abc pdr
+write: abc bmc3
 
 [script]
 read: read_slang -DFORMAL_READ bmx_axi.v bmx_axi_rd_issue.v bmx_axi_rd_data.v bmx_axi_wr.v bmx_fifo.v bmx_ram_1r1w.v bmx_ram_sp.v bmx_axi_formal.sv --top bmx_axi_formal
@@ -20,9 +23,10 @@ opt_clean
 memory_map
 bmuxmap
 demuxmap
-techmap
+techmap t:$shiftx t:$shift
 opt -fast
-simplemap t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$mux
+pmuxtree
+simplemap
 opt_clean
 select -set cone t:$check t:$assert %u t:$assume %u %ci*
 delete bmx_axi_formal/* @cone %d

@@ -195,6 +195,8 @@ module bmx_axi_formal (
 
   integer i;
 
+  wire read_idle = dut.issue_idle && dut.data_idle;
+  wire write_idle = dut.write_idle;
   wire ar_fire = m_axi_arvalid && m_axi_arready;
   wire r_fire = m_axi_rvalid && m_axi_rready;
   wire aw_fire = m_axi_awvalid && m_axi_awready;
@@ -206,6 +208,7 @@ module bmx_axi_formal (
   wire wd_fire = wd_valid && wd_ready;
   wire rec_fire = rec_valid && rec_ready;
 
+`ifdef FORMAL_READ
   // requests: two in flight, short runs, held until taken
   reg [REQS-1:0] req_valid_reg;
   reg [DEST_W-1:0] req_dest_reg[0:REQS-1];
@@ -236,11 +239,11 @@ module bmx_axi_formal (
   wire [REQS-1:0] req_hit = req_match[0] ? 2'b01 : req_match[1] ? 2'b10 : 2'b00;
   // a request of a poisoned job may be dropped, so it is forgotten once the
   // port is idle
-  reg [REQS-1:0] req_dropped;
+  reg  [REQS-1:0] req_dropped;
 
   always @(*) begin
     for (i = 0; i < REQS; i = i + 1) begin
-      req_dropped[i] = axi_idle && req_dest_reg[i] != `BMX_DEST_DESC &&
+      req_dropped[i] = read_idle && req_dest_reg[i] != `BMX_DEST_DESC &&
                        (poison[req_job_reg[i]] || poison_reg[req_job_reg[i]]);
     end
   end
@@ -286,7 +289,7 @@ module bmx_axi_formal (
       assume (!rq_valid || (rq_dest != `BMX_DEST_DESC && rq_dest <= `BMX_DEST_VECTOR));
       assume (!dq_valid || dq_addr[5:0] == 6'd0);
       // poison only grows until every tag is clean again
-      assume ((poison_reg & ~poison) == {JOBS{1'b0}} || axi_idle);
+      assume ((poison_reg & ~poison) == {JOBS{1'b0}} || read_idle);
     end
     if (rst_n && !init_reg) begin
       assume (!rq_held_reg || (rq_valid && rq_addr == rq_addr_reg && rq_bytes == rq_bytes_reg &&
@@ -316,7 +319,7 @@ module bmx_axi_formal (
     ar_count = ar_valid_reg[0] + ar_valid_reg[1] + ar_valid_reg[2] + ar_valid_reg[3];
   end
 
-  assign m_axi_rid = ar_id_reg[r_pick];
+  assign m_axi_rid   = ar_id_reg[r_pick];
   assign m_axi_rlast = ar_sent_reg[r_pick] == ar_len_reg[r_pick];
 
   wire r_done = r_fire && m_axi_rlast;
@@ -337,9 +340,9 @@ module bmx_axi_formal (
     end
     for (i = 0; i < BURSTS; i = i + 1) begin
       if (ar_valid_reg[i] && !(r_done && i == r_pick)) begin
-        ar_left[k]   = 1'b1;
-        left_id[k]   = ar_id_reg[i];
-        left_len[k]  = ar_len_reg[i];
+        ar_left[k] = 1'b1;
+        left_id[k] = ar_id_reg[i];
+        left_len[k] = ar_len_reg[i];
         left_sent[k] = ar_sent_reg[i] + ((r_fire && i == r_pick) ? 4'd1 : 4'd0);
         k = k + 1;
       end
@@ -384,6 +387,20 @@ module bmx_axi_formal (
     end
   end
 
+  // cycles that a request has waited with every issued burst answered
+  reg [4:0] wait_reg;
+  wire starved = req_valid_reg != {REQS{1'b0}} && ar_valid_reg == {BURSTS{1'b0}} &&
+                 !m_axi_arvalid && !rdone_valid && poison == {JOBS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n || !starved) begin
+      wait_reg <= 5'd0;
+    end else if (wait_reg != 5'd31) begin
+      wait_reg <= wait_reg + 5'd1;
+    end
+  end
+
+`else
   // memory: write responses only for issued bursts (the memory may answer
   // before the last beat, which only widens what is checked)
   reg [3:0] aw_out_reg;
@@ -413,8 +430,7 @@ module bmx_axi_formal (
     if (!rst_n) begin
       beats_owed_reg <= 5'd0;
     end else begin
-      beats_owed_reg <= beats_owed_reg + (wq_fire ? {1'b0, wq_len} + 5'd1 : 5'd0) -
-                        {4'd0, wd_fire};
+      beats_owed_reg <= beats_owed_reg + (wq_fire ? {1'b0, wq_len} + 5'd1 : 5'd0) - {4'd0, wd_fire};
     end
     wq_held_reg <= rst_n && wq_valid && !wq_ready;
     wq_addr_reg <= wq_addr;
@@ -472,18 +488,7 @@ module bmx_axi_formal (
     end
   end
 
-  // cycles that a request has waited with every issued burst answered
-  reg [4:0] wait_reg;
-  wire starved = req_valid_reg != {REQS{1'b0}} && ar_valid_reg == {BURSTS{1'b0}} &&
-                 !m_axi_arvalid && !rdone_valid && poison == {JOBS{1'b0}};
-
-  always @(posedge clk) begin
-    if (!rst_n || !starved) begin
-      wait_reg <= 5'd0;
-    end else if (wait_reg != 5'd31) begin
-      wait_reg <= wait_reg + 5'd1;
-    end
-  end
+`endif
 
 `ifdef FORMAL_READ
   always @(posedge clk) begin
@@ -491,9 +496,10 @@ module bmx_axi_formal (
       // every read completion belongs to an open request, and each request
       // gets one within a bound once its bursts are answered
       a_rdone_owed : assert (!rdone_valid || req_hit != {REQS{1'b0}});
-      a_rw_owed : assert (!rw_valid || (req_valid_reg[0] && req_dest_reg[0] == rw_dest) ||
+      a_rw_owed :
+      assert (!rw_valid || (req_valid_reg[0] && req_dest_reg[0] == rw_dest) ||
                           (req_valid_reg[1] && req_dest_reg[1] == rw_dest));
-      a_read_idle : assert (!axi_idle || (req_valid_reg & ~req_dropped) == {REQS{1'b0}});
+      a_read_idle : assert (!read_idle || (req_valid_reg & ~req_dropped) == {REQS{1'b0}});
       a_read_progress : assert (wait_reg < 5'd12);
     end
   end
@@ -502,7 +508,8 @@ module bmx_axi_formal (
     if (rst_n && !init_reg) begin
       // every write burst gets one response, and the record its own
       a_wdone_owed : assert (!wdone_valid || writes_reg[wdone_job] != 4'd0);
-      a_write_idle : assert (!axi_idle || (writes_reg[0] == 4'd0 && writes_reg[1] == 4'd0 &&
+      a_write_idle :
+      assert (!write_idle || (writes_reg[0] == 4'd0 && writes_reg[1] == 4'd0 &&
                                            writes_reg[2] == 4'd0 && writes_reg[3] == 4'd0 &&
                                            !rec_out_reg));
       a_rec_done_owed : assert (!rec_done_valid || rec_out_reg);
@@ -515,7 +522,8 @@ module bmx_axi_formal (
     for (j = 0; j < JOBS; j = j + 1) begin : g_pending
       always @(posedge clk) begin
         if (rst_n && !init_reg) begin
-          a_pending : assert (wr_pending[j] == ((writes_reg[j] -
+          a_pending :
+          assert (wr_pending[j] == ((writes_reg[j] -
                                                  {3'd0, wdone_valid && wdone_job == j}) != 4'd0));
         end
       end

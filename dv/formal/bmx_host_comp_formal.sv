@@ -30,28 +30,28 @@ module bmx_host_comp_formal (
   localparam INDEX_W = `BMX_INDEX_W;
   localparam [INDEX_W-1:0] INDEX_ONE = 1;
 
-  wire                    busy;
-  wire                    halted;
-  wire [             7:0] halt_code;
-  wire [ INDEX_W-1:0] ring_head;
-  wire [ INDEX_W-1:0] error_index;
-  wire [             1:0] error_resp;
-  wire [            31:0] job_count;
-  wire                    irq_done_set;
-  wire                    irq_error_set;
-  wire                    fetch_enable;
-  wire                    hand_enable;
-  wire                    clear;
-  wire [ INDEX_W-1:0] clear_index;
-  wire                    done_ready;
-  wire                    rec_ok;
-  wire                    job_abort;
-  wire                    rec_valid;
-  wire [`BMX_ADDR_W-1:0]  rec_addr;
-  wire [`BMX_DATA_W-1:0]  rec_data;
+  wire                   busy;
+  wire                   halted;
+  wire [            7:0] halt_code;
+  wire [    INDEX_W-1:0] ring_head;
+  wire [    INDEX_W-1:0] error_index;
+  wire [            1:0] error_resp;
+  wire [           31:0] job_count;
+  wire                   irq_done_set;
+  wire                   irq_error_set;
+  wire                   fetch_enable;
+  wire                   hand_enable;
+  wire                   clear;
+  wire [    INDEX_W-1:0] clear_index;
+  wire                   done_ready;
+  wire                   rec_ok;
+  wire                   job_abort;
+  wire                   rec_valid;
+  wire [`BMX_ADDR_W-1:0] rec_addr;
+  wire [`BMX_DATA_W-1:0] rec_data;
 
-  // ring of 2 to 16 entries, fixed while the ring runs
-  wire [INDEX_W-1:0] ring_mask = (INDEX_ONE << (ring_size + 4'd1)) - INDEX_ONE;
+  // ring of 2 to 65,536 entries, fixed while the ring runs
+  wire [    INDEX_W-1:0] ring_mask = (INDEX_ONE << (ring_size + 4'd1)) - INDEX_ONE;
 
   bmx_host_comp dut (
       .clk           (clk),
@@ -187,9 +187,11 @@ module bmx_host_comp_formal (
   always @(posedge clk) begin
     if (rst_n) begin
       a_ring_order : assert (!rec_valid || rec_index == next_index_reg);
-      a_head_order : assert (ring_head == next_index_reg || rec_valid || rec_out_reg || dut.state_reg == 3'd5 || dut.state_reg == 3'd6);
+      a_head_order :
+      assert (ring_head == next_index_reg || rec_valid || rec_out_reg || dut.state_reg == 3'd5 || dut.state_reg == 3'd6);
       a_good_after_done : assert (!(rec_valid && rec_good) || good_owed_reg);
-      a_one_good_owed : assert (!(good_owed_reg && done_valid && done_ready && done_code == `BMX_ERR_NONE && !job_abort));
+      a_one_good_owed :
+      assert (!(good_owed_reg && done_valid && done_ready && done_code == `BMX_ERR_NONE && !job_abort));
     end
   end
 

@@ -6,16 +6,16 @@ module bmx_racc_drain_formal #(
     input wire clk,
     input wire rst_n,
 
-    input wire                         frame_odd,
-    input wire                         dr_valid,
-    input wire [       `BMX_JOB_W-1:0] dr_job,
-    input wire [      `BMX_SLOT_W-1:0] dr_slot0,
-    input wire [                  4:0] dr_bn,
-    input wire [                  5:0] dr_mv,
+    input wire                        frame_odd,
+    input wire                        dr_valid,
+    input wire [      `BMX_JOB_W-1:0] dr_job,
+    input wire [     `BMX_SLOT_W-1:0] dr_slot0,
+    input wire [                 4:0] dr_bn,
+    input wire [                 5:0] dr_mv,
     input wire [      `BMX_SLOTS-1:0] slot_fp,
-    input wire [ROWS*`BMX_SLOTS-1:0]  final_rise,
+    input wire [ ROWS*`BMX_SLOTS-1:0] final_rise,
     input wire [ROWS*`BMX_DATA_W-1:0] unit_rd_data,
-    input wire                         ep_ready
+    input wire                        ep_ready
 );
 
   localparam SLOTS = `BMX_SLOTS;
@@ -35,7 +35,7 @@ module bmx_racc_drain_formal #(
   wire [`BMX_DATA_W-1:0] ep_data;
   wire                   ep_last;
   wire                   idle;
-  reg  [ROWS*SLOTS-1:0]  unit_final_reg;
+  reg  [ ROWS*SLOTS-1:0] unit_final_reg;
 
   bmx_racc_drain #(
       .ROWS(ROWS)
@@ -196,13 +196,14 @@ module bmx_racc_drain_formal #(
         if (rst_n && !init_reg) begin
           // each word of the oldest command once, from a final slot, with
           // even rows in even frame phases
-          a_read_owned : assert (!drain_read[row] || (queue_count_reg != 2'd0 && row_present &&
+          a_read_owned :
+          assert (!drain_read[row] || (queue_count_reg != 2'd0 && row_present &&
                                                       drain_addr[5:4] == 2'd0 &&
                                                       done_mask[drain_addr[3:2]] &&
                                                       unit_final_reg[row*SLOTS+drain_addr[5:2]]));
           a_read_once : assert ((read_reg[row] & read_bit) == {(USED * 4) {1'b0}});
-          a_done_all : assert (!dr_done || read_now == (row_present ? expect_words :
-                                                         {(USED * 4) {1'b0}}));
+          a_done_all :
+          assert (!dr_done || read_now == (row_present ? expect_words : {(USED * 4) {1'b0}}));
           a_read_phase : assert (!drain_read[row] || frame_odd != row[0]);
         end
       end

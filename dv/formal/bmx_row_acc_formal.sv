@@ -36,7 +36,7 @@ module bmx_row_acc_formal (
   wire                   idle;
 
   // frame counter of this unit, any phase at reset
-  reg [2:0] phase_reg;
+  reg  [            2:0] phase_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -116,8 +116,8 @@ module bmx_row_acc_formal (
       // read-modify-write in its two fixed phases, so never against the drain
       a_rmw_read_phase : assert (!rmw_read || phase_reg == READ_PHASE);
       a_rmw_write_phase : assert (!rmw_write || phase_reg == WRITE_PHASE);
-      a_port_exclusive : assert (!(drain_read && (rmw_read || rmw_write)) &&
-                                 !(rmw_read && rmw_write));
+      a_port_exclusive :
+      assert (!(drain_read && (rmw_read || rmw_write)) && !(rmw_read && rmw_write));
     end
   end
 

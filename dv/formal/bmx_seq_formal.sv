@@ -237,8 +237,8 @@ module bmx_seq_formal (
   wire [15:0] desc_m = job_desc[`BMX_DESC_M];
   wire [15:0] desc_n = job_desc[`BMX_DESC_N];
   wire [15:0] desc_k = job_desc[`BMX_DESC_K];
-  wire [2:0] desc_in = job_desc[2:0];
-  wire [2:0] desc_out = job_desc[6:4];
+  wire [ 2:0] desc_in = job_desc[2:0];
+  wire [ 2:0] desc_out = job_desc[6:4];
 
   always @(*) begin
     if (rst_n) begin
@@ -483,7 +483,7 @@ module bmx_seq_formal (
   end
 
   // error responses seen per job
-  reg [JOBS-1:0] error_reg;
+  reg  [JOBS-1:0] error_reg;
   wire [JOBS-1:0] error_now;
 
   genvar j;
@@ -519,32 +519,38 @@ module bmx_seq_formal (
       // no load of a half that is still being read
       a_load_free_half : assert (!ld_valid || !reading_reg[ld_half]);
       // no read of a half before its loads have all completed
-      a_compute_loaded : assert (!cmp_valid || (ld_open_reg[{cmp_half, 1'b0}] == 2'd0 &&
+      a_compute_loaded :
+      assert (!cmp_valid || (ld_open_reg[{cmp_half, 1'b0}] == 2'd0 &&
                                                  ld_open_reg[{cmp_half, 1'b1}] == 2'd0 &&
                                                  reads_owed_reg[{cmp_half, 1'b0}] == 4'd0 &&
                                                  reads_owed_reg[{cmp_half, 1'b1}] == 4'd0));
       // dones in ring order, each after its stores and its last write response
-      a_done_oldest : assert (!(done_valid && done_code == `BMX_ERR_NONE) ||
+      a_done_oldest :
+      assert (!(done_valid && done_code == `BMX_ERR_NONE) ||
                               (inside_reg != 2'd0 && live_reg[oldest_reg]));
-      a_done_stored : assert (!(done_valid && done_code == `BMX_ERR_NONE) ||
+      a_done_stored :
+      assert (!(done_valid && done_code == `BMX_ERR_NONE) ||
                               (stores_reg[oldest_reg] == 3'd0 && !wr_pending[oldest_reg] &&
                                !wr_pending_past_reg[oldest_reg]));
       // slot ownership
       a_slot_range : assert (!cmp_valid || cmp_slot < USED);
       a_slot_first_free : assert (!(cmp_fire && cmp_first) || slot_reg[cmp_slot[1:0]] == SLOT_FREE);
-      a_slot_own : assert (!(cmp_fire && !cmp_first) ||
-                           slot_reg[cmp_slot[1:0]] == SLOT_ACCUMULATING);
-      a_drain_finished : assert (!dr_valid || poison[dr_job] ||
+      a_slot_own :
+      assert (!(cmp_fire && !cmp_first) || slot_reg[cmp_slot[1:0]] == SLOT_ACCUMULATING);
+      a_drain_finished :
+      assert (!dr_valid || poison[dr_job] ||
                                  (dr_bn != 5'd0 && {1'b0, dr_slot0} + dr_bn <= USED &&
                                   dr_finished == {USED{1'b1}}));
       // a fenced job loads only once every earlier job has its record
-      a_fence : assert (!ld_valid || !fence_reg[ld_job] || poison[ld_job] ||
+      a_fence :
+      assert (!ld_valid || !fence_reg[ld_job] || poison[ld_job] ||
                         (ld_job == oldest_reg && records_reg == 2'd0));
       // C gate: stores only for the oldest job, once the previous record is back
-      a_store_gate : assert (!st_valid || poison[st_job] ||
-                             (st_job == oldest_reg && records_reg == 2'd0));
+      a_store_gate :
+      assert (!st_valid || poison[st_job] || (st_job == oldest_reg && records_reg == 2'd0));
       // flush only with every unit idle
-      a_flush_idle : assert (!flush || (agen_idle && spad_idle && racc_idle && epi_idle && !reads_any &&
+      a_flush_idle :
+      assert (!flush || (agen_idle && spad_idle && racc_idle && epi_idle && !reads_any &&
                                         wr_pending == {JOBS{1'b0}}));
     end
   end

@@ -16,7 +16,8 @@ memory_map
 bmuxmap
 demuxmap
 opt -fast
-simplemap t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$mux
+pmuxtree
+simplemap
 opt_clean
 select -set cone t:$check t:$assert %u t:$assume %u %ci*
 delete bmx_spad_formal/* @cone %d

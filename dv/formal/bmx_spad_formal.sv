@@ -115,8 +115,21 @@ module bmx_spad_formal (
   reg cmp_held_reg;
   reg [57:0] cmp_payload_reg;
   wire [57:0] cmp_payload = {
-    cmp_job, cmp_half, cmp_ti, cmp_tj, cmp_groups, cmp_kv_last, cmp_mv, cmp_nv, cmp_slot,
-    cmp_first, cmp_last, cmp_release, cmp_a_pitch, cmp_b_pitch, cmp_b_base
+    cmp_job,
+    cmp_half,
+    cmp_ti,
+    cmp_tj,
+    cmp_groups,
+    cmp_kv_last,
+    cmp_mv,
+    cmp_nv,
+    cmp_slot,
+    cmp_first,
+    cmp_last,
+    cmp_release,
+    cmp_a_pitch,
+    cmp_b_pitch,
+    cmp_b_base
   };
 
   always @(posedge clk) begin

@@ -52,6 +52,13 @@ class test_axi_error extends test_base;
         e.memory.add_error(addr, addr, 0, resp);
         target.expected_code = 8'h12;
       end
+      5: begin
+        // the failing burst is the job's last, so its response is the last
+        // one the job waits for
+        addr = target.c_address(63, 63);
+        e.memory.add_error(addr, addr, 1, resp);
+        target.expected_code = 8'h15;
+      end
       4: begin
         addr = e.comp_base + 32 * 1 + 8;
         e.memory.add_error(addr, addr, 1, resp);

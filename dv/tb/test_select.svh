@@ -111,6 +111,11 @@ class test_select;
         t = new(e, name, 3);
         return t;
       end
+      "axi_write_error_last": begin
+        test_axi_error t;
+        t = new(e, name, 5);
+        return t;
+      end
       "record_write_error": begin
         test_axi_error t;
         t = new(e, name, 4);
