@@ -6,16 +6,23 @@
 -- cycle by the rule's parameters.
 --
 -- What the model leaves out:
--- Two tags instead of four and two jobs. Progress (deadlock) is not checked
--- here: a liveness property at this size did not finish in five minutes, so
--- deadlock freedom rests on the message-level model. Every job is one block
--- of two tiles or two blocks of one tile, with two K panels of A and B each
--- (no MXFP4 scale kinds, no edge tiles). Each load kind is one read burst.
+-- Two tags instead of four and two jobs. Each job is one block of one tile
+-- with two K panels of A and B, and the second job has C input and no fence,
+-- so its drain and store wait at the C gate for the first job's record. Jobs
+-- of several tiles, rows or blocks and the fence are not exercised (the
+-- functions below still describe them). No MXFP4 scale kinds and no edge
+-- tiles. Each load kind is one read burst.
+-- Progress is checked as freedom from deadlock: the verifier flags a state
+-- whose every successor is itself, and the ring restarts once every job has
+-- its record, so only a stuck pipeline stutters.
 -- At most one load-side completion (rdone, ld_issued or the two together for
 -- one kind), one half_free and one drain-side completion (dr_done, st_done or
 -- a write response) happen in a cycle. One error flag marks every error
--- response of that cycle, and one error is injected per run. Error codes and
--- responses, descriptors, addresses and the MXFP4 path are not modelled.
+-- response of that cycle, and one error is injected per run. A write error
+-- poisons its job in the cycle that the job's pending writes fall, whereas the
+-- AXI master pulses the error as the count falls and the poison follows a
+-- cycle later. Error codes and responses, descriptors, addresses and the
+-- MXFP4 path are not modelled.
 -- The shape pipeline is a three-stage valid chain. The host hands jobs over
 -- in ring order, halts after an error done until its record comes back, and
 -- restarts at the ring head after an abort once the sequencer is idle.
@@ -178,11 +185,10 @@ type
 var
   s: sys_r;
 
--- job shapes by ring position: a block of two tiles in two rows, two blocks
--- of one tile behind a fence, one block row of two tiles
+-- job shapes by ring position: one block of one tile each
 function job_bm(q: seq_t): 1..2;
 begin
-  if q = 0 then return 2; else return 1; end;
+  return 1;
 end;
 
 function job_bn(q: seq_t): 1..2;
@@ -192,12 +198,7 @@ end;
 
 function job_blocks(q: seq_t): 1..2;
 begin
-  if q = 1 then return 2; else return 1; end;
-end;
-
-function job_fence(q: seq_t): boolean;
-begin
-  return q = 1;
+  return 1;
 end;
 
 function age(t: tag_t; h: tag_t): tag_t;
@@ -313,7 +314,7 @@ begin
   undefine n.cmp.row;
 end;
 
-startstate
+procedure restart();
 begin
   for t: tag_t do
     clear_tag(s, t);
@@ -380,6 +381,11 @@ begin
   s.errs := ERRS;
 end;
 
+startstate
+begin
+  restart();
+end;
+
 -- rdy: ld, cmp, dr and st ready bits. le: load-side completion for half
 -- (le-1)%4/2 and kind (le-1)%2 (1-4 rdone, 5-8 rdone with an error, 9-12
 -- ld_issued, 13-16 both). de: 1 dr_done, 2-3 st_done for a tag, 4-5 a write
@@ -406,7 +412,7 @@ var
   wd_tag: tag_t;
   walk_ready, cur_valid: boolean;
   cur: walk_r;
-  last_kind, cmd_fire, cmd_free, fence_open, start, stage_load: boolean;
+  last_kind, cmd_fire, cmd_free, start, stage_load: boolean;
   ld_loaded: array [half_t] of boolean;
   vh: half_t;
   vjob: tag_t;
@@ -482,14 +488,8 @@ begin
   last_kind := s.ld.valid & s.ld.kind = 1;
   cmd_fire := s.ld.valid & ld_ready;
   cmd_free := !s.ld.valid | (ld_ready & last_kind);
-  fence_open := true;
-  if s.stage.valid then
-    if job_fence(s.tag[s.stage.job].seq) then
-      fence_open := s.records = 0 & s.head = s.stage.job;
-    end;
-  end;
   start := s.stage.valid & s.half[s.fill].state = H_FREE & !s.tag[s.stage.job].poison
-           & fence_open & cmd_free & !flushing;
+           & cmd_free & !flushing;
   stage_load := cur_valid & (!s.stage.valid | start);
   for h: half_t do
     ld_loaded[h] := half_loaded(h);
@@ -697,9 +697,6 @@ begin
   if start then
     assert s.reading[s.fill] = 0 & !s.rel_pend[s.fill] "half loaded while a compute command still reads it";
     assert !s.rd_pend[s.fill][0] & !s.rd_pend[s.fill][1] "half restarted with reads in flight";
-    if job_fence(s.tag[s.stage.job].seq) & s.stage.blk = 0 & s.stage.k = 0 then
-      assert s.recs_back >= s.tag[s.stage.job].seq "fence job loads before every earlier record";
-    end;
     n.fill := 1 - s.fill;
     n.half[s.fill].state := H_LOADING;
     n.half[s.fill].job := s.stage.job;
@@ -1049,6 +1046,22 @@ begin
 end;
 end;
 
+-- the ring restarts once every job has its record and the engine is quiet,
+-- so that only a stuck pipeline has no way out
+rule "ring restarts"
+  s.ndone = NJOBS & s.rq_n = 0 & !s.host_halt & s.mode = RUN & s.count = 0 & !s.done_valid
+  & !s.fail_valid & !s.abort_reg & !s.ld.valid & !s.cmp.valid & s.pend_n = 0 & s.busy_n = 0
+  & !s.shape[0].valid & !s.shape[1].valid & !s.shape[2].valid
+  & forall h: half_t do
+      s.half[h].state = H_FREE & !s.rel_pend[h]
+      & forall k: kind_t do !s.iss_pend[h][k] & !s.rd_pend[h][k] end
+    end
+  & forall t: tag_t do s.st_fly[t] = 0 & s.wr_out[t] = 0 end
+==>
+begin
+  restart();
+end;
+
 invariant "records owed never exceed one"
   s.records <= 1;
 
@@ -1066,4 +1079,5 @@ cover "an error is reported" s.mode = REPORT;
 cover "an abort flushes" s.mode = FLUSH & s.abort_reg;
 cover "both halves loading" s.half[0].state = H_LOADING & s.half[1].state = H_LOADING;
 cover "a first panel waits for its slot" s.half[s.ptr].state = H_LOADED & !s.started & s.slots[0] = S_DRAINING;
-cover "a fence waits" s.stage.valid & job_fence(s.tag[s.stage.job].seq) & s.records != 0;
+cover "a C gate waits" s.pend_n > 0 & s.tag[s.pend[0].job].seq = 1 & s.records != 0;
+cover "the ring restarts" s.ndone = NJOBS & s.rq_n = 0;
