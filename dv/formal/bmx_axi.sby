@@ -3,13 +3,12 @@ read
 write
 
 [options]
-read: mode prove
-write: mode bmc
+mode bmc
+read: depth 16
 write: depth 10
 
 [engines]
-read: abc pdr
-write: abc bmc3
+abc bmc3
 
 [script]
 read: read_slang -DFORMAL_READ bmx_axi.v bmx_axi_rd_issue.v bmx_axi_rd_data.v bmx_axi_wr.v bmx_fifo.v bmx_ram_1r1w.v bmx_ram_sp.v bmx_axi_formal.sv --top bmx_axi_formal
