@@ -4,7 +4,7 @@ write
 
 [options]
 mode bmc
-read: depth 16
+read: depth 12
 write: depth 10
 
 [engines]

@@ -500,7 +500,7 @@ module bmx_axi_formal (
       assert (!rw_valid || (req_valid_reg[0] && req_dest_reg[0] == rw_dest) ||
                           (req_valid_reg[1] && req_dest_reg[1] == rw_dest));
       a_read_idle : assert (!read_idle || (req_valid_reg & ~req_dropped) == {REQS{1'b0}});
-      a_read_progress : assert (wait_reg < 5'd8);
+      a_read_progress : assert (wait_reg < 5'd4);
     end
   end
 `else
