@@ -63,9 +63,10 @@ to 14 come from a second review of the plan. A test named here runs in
        no load reaches a half under compute (``a_load_free_half``), that
        stores wait at the C gate (``a_store_gate``) and that the flush
        waits for every unit and every issued read and write
-       (``a_flush_idle``). Task ``bmx_seq_clean`` (``a_done_clean``) fails:
-       a job whose last write response is an error gets a good done, which
-       the test ``axi_write_error_last`` (known-issues list) repeats.
+       (``a_flush_idle``). Task ``bmx_seq_clean`` (``a_done_clean``) found
+       that a job whose last write response was an error got a good done.
+       The sequencer now holds the done in that cycle, and the test
+       ``axi_write_error_last`` repeats the case.
    * - 5
      - Infinity times zero was not NaN (E5M2 A(0,3) = +inf, B(3,0) = +0).
      - high

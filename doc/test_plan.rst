@@ -191,7 +191,7 @@ Tests
    * - ``axi_write_error_last``
      - The same queue with the error on the last C burst of the second job,
        so that its response is the last one the job waits for. The job must
-       get the C write error record (known-issues list).
+       get the C write error record.
    * - ``reset_traffic``
      - Reset at three points of a four-job queue, a register write or read
        in the first cycle after reset, memory readies held high through

@@ -1,13 +1,265 @@
 Verification
 ============
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the units where simulation is least likely
+to reach a fault: record order, half and slot ownership, bank conflicts,
+completions that could be lost or repeated, and the drain. Each task reads one
+unit, at its own parameters and from the shipped RTL, into a formal wrapper
+in ``dv/formal`` through Yosys's ``read_slang``. The wrapper drives the unit's
+inputs freely, constrains them with assumptions that encode the interface
+contract of the microarchitecture specification, keeps small trackers of what
+has been issued and answered, and states each property as an immediate
+assertion of one expression. The script keeps only the logic in the cone of
+the assertions and assumptions, so data paths drop out. The target runs four
+tasks at a time with a limit of 600 seconds each, and fails if ``sby`` is
+missing or any task ends in anything but PASS. A proof (``prove``, abc pdr) is
+unbounded. A bounded task (``bmc``, abc bmc3) covers every trace of the stated
+number of cycles from reset and says nothing beyond it.
+
+The sizes are those at which requests collide. The sequencer holds at most two
+jobs at once, of 1 to 64 rows and columns (up to a 2 × 2 block on slots 0 to 3)
+and 1 to 512 K steps, in any input format but MXFP4. The AXI master has at
+most two requests open (descriptor or unit, 1 to 64 bytes, so a request may
+split at 4 KiB), bursts of up to four beats, and a memory that answers read
+bursts in order within an ID and in any order across IDs. The drain runs with
+two row units and commands of one or two tiles on slots 0 to 3. The row
+unit's proof takes drain reads in odd frame phases as given, which the drain's
+own task checks. Every assumption sits in the wrapper under a comment.
+
+The progress property is ``a_read_progress`` of the AXI master. Progress of
+whole jobs is checked by the deadlock check of the pipeline model (see Model
+checking), not by a proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 12 12 10 10
+
+   * - Task (unit)
+     - Properties
+     - Mode
+     - Depth
+     - Result
+     - Time
+   * - ``bmx_host_comp`` (``bmx_host_comp``)
+     - ``a_ring_order``: every record carries the ring index after the
+       previous record's, none skipped or repeated. ``a_head_order``:
+       RING_HEAD moves only with a record. ``a_good_after_done``: a good
+       record only for a good done. ``a_one_good_owed``: one good record owed
+       at a time.
+     - prove
+     - unbounded
+     - PASS
+     - 83
+   * - ``bmx_seq_own`` (``bmx_seq``)
+     - ``a_load_free_half``: no load of a half between the first compute
+       command on it and its release (or the feeders going idle).
+       ``a_compute_loaded``: no compute command on a half with a load or read
+       completion outstanding. ``a_done_oldest``: good dones in ring order.
+       ``a_done_stored``: a good done only after every store of the job is
+       done and its ``wr_pending`` bit has been low for a cycle.
+       ``a_slot_first_free``, ``a_slot_own``, ``a_slot_range``: a tile's
+       first panel on a free slot, its later panels on its own slot.
+       ``a_drain_finished``: a drain only of slots whose last panel was sent.
+       ``a_fence``: a fenced job loads only as the oldest, with no record
+       owed. ``a_store_gate``: stores only for the oldest job with no record
+       owed (the C gate). ``a_flush_idle``: the flush only with the units idle
+       and no job read or write outstanding.
+     - bmc
+     - 20 cycles
+     - PASS
+     - 115
+   * - ``bmx_seq_clean`` (``bmx_seq``)
+     - ``a_done_clean``: no good done for a job that has seen an error
+       response.
+     - bmc
+     - 20 cycles
+     - PASS
+     - 45
+   * - ``bmx_spad`` (``bmx_spad``)
+     - ``a_bank_write_read_a``, ``a_bank_write_read_b``,
+       ``a_bank_read_a_read_b``: no two accesses meet in one bank in one
+       cycle. ``a_read_owned``: the feeders read only a half that an accepted
+       command names.
+     - prove
+     - unbounded
+     - PASS
+     - 21
+   * - ``bmx_axi_read`` (``bmx_axi``)
+     - ``a_rdone_owed``: every read completion matches an open request by
+       destination, address and tag, so none is repeated. ``a_rw_owed``: read
+       words go only to the destination of an open request.
+       ``a_read_idle``: an idle port owes no completion except to a request
+       of a poisoned job, which may be dropped. ``a_read_progress``: once
+       every issued burst has been answered, an open request completes
+       within 4 cycles.
+     - bmc
+     - 12 cycles
+     - PASS
+     - 120
+   * - ``bmx_axi_write`` (``bmx_axi``)
+     - ``a_wdone_owed``: every write response matches an open burst of its
+       tag. ``a_pending``: ``wr_pending`` is high exactly while a burst of the
+       tag waits for its response. ``a_write_idle``: an idle port owes no
+       response. ``a_rec_done_owed``: a record response only for a record.
+     - bmc
+     - 20 cycles
+     - PASS
+     - 13
+   * - ``bmx_row_acc`` (``bmx_row_acc``)
+     - ``a_rmw_read_phase``, ``a_rmw_write_phase``: the accumulator read in
+       frame phase 6 and its write in phase 0, for any grouping of sums 32 or
+       more cycles apart. ``a_port_exclusive``: so with drain reads in odd
+       phases (``a_read_phase`` below), the macro port is never asked twice.
+     - prove
+     - unbounded
+     - PASS
+     - 74
+   * - ``bmx_racc_drain`` (``bmx_racc_drain``, two row units)
+     - ``a_read_owned``: each read is a word of the oldest command, of a row
+       below its ``mv``, from a final slot. ``a_read_once``: no word read
+       twice. ``a_done_all``: at ``dr_done`` every word of the command has
+       been read. ``a_read_phase``: each unit is read in its odd frame
+       phases. ``a_done_owed``, ``a_ep_owed``, ``a_words_held``,
+       ``a_idle_drained``: one done per command, and every word read reaches
+       the epilogue once.
+     - bmc
+     - 14 cycles
+     - PASS
+     - 8
+
+Times are wall-clock seconds of one ``make formal`` run with four tasks at a
+time, on a machine whose load average was about 27 during the run, and
+include the Yosys steps. The whole target took 2 minutes 8 seconds. An earlier
+run at a load average of 32, with a limit of 240 seconds, timed out four tasks,
+so the limit is 600 seconds.
+
+abc pdr did not converge within five minutes (on the shared machine) on the sequencer, the AXI
+master or the drain, so their tasks are bounded. Twenty cycles from reset
+reach one complete job of one tile and the loads and compute of a second. The
+read side of the AXI master keeps 16 read ID contexts whatever the number of
+requests, and 12 cycles take a request through issue, data and completion
+with room for the progress bound. Ten cycles on the write side cover a burst
+from header to response and a record behind it. The drain's 14 cycles cover
+a complete command of one tile with rows in both units.
+
+``bmx_seq_clean`` found a fault in the RTL, at cycle 18. The AXI master
+lowers a tag's ``wr_pending`` bit in the same cycle as it pulses the error
+response of that tag's last burst, and the sequencer's done check (finished,
+not poisoned, ``wr_pending`` low) passed in that cycle because the poison
+follows a cycle later. A job whose last write response was an error got a
+good done, and the error was then charged to the next job. The sequencer now
+also holds the done while an error response of the head job arrives, and the
+task passes. The top-level test ``axi_write_error_last`` places the error on
+the last C burst of a job, and the checker assertion ``a_done_clean`` stopped
+it at the old RTL.
+
+Each property is also written as a concurrent assertion in the bound checkers
+of ``dv/checkers``, which every top-level test runs under Verilator with
+``--assert``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Formal property
+     - Checker assertion
+   * - ``a_ring_order``, ``a_head_order``
+     - ``a_rec_ring_order``, ``a_rec_next`` (host)
+   * - ``a_good_after_done``, ``a_one_good_owed``
+     - ``a_rec_good_owed``, ``a_one_good_owed`` (host)
+   * - ``a_load_free_half``, ``a_compute_loaded``
+     - ``a_ld_half_unread``, ``a_start_free``, ``a_cmp_computing`` (sequencer)
+   * - ``a_done_oldest``, ``a_done_stored``, ``a_done_clean``
+     - ``a_done_order``, ``a_done_written``, ``a_done_clean`` (sequencer)
+   * - ``a_slot_first_free``, ``a_slot_own``, ``a_drain_finished``
+     - ``a_first_on_free``, ``a_next_on_accumulating``, ``a_drain_done``
+       (sequencer)
+   * - ``a_fence``, ``a_store_gate``, ``a_flush_idle``
+     - ``a_fence``, ``a_st_gate``, ``a_flush_idle`` (sequencer)
+   * - bank conflicts, ``a_read_owned`` (scratchpad)
+     - ``a_bank_write_read_a``, ``a_bank_write_read_b``,
+       ``a_bank_read_a_read_b``, ``a_write_other_half`` (scratchpad)
+   * - ``a_rdone_owed``, ``a_wdone_owed``, ``a_pending``
+     - ``a_rdone_owed``, ``a_wdone_owed``, ``a_pending_bursts`` (AXI)
+   * - ``a_write_idle``, ``a_rec_done_owed``
+     - ``a_idle`` (AXI), ``a_rec_done_expected`` (host)
+   * - ``a_rmw_read_phase``, ``a_rmw_write_phase``, ``a_port_exclusive``
+     - ``a_read_phase``, ``a_write_phase``, ``a_port_exclusive`` (row unit)
+   * - ``a_read_owned``, ``a_read_once``, ``a_done_all``, ``a_read_phase``
+     - ``a_drain_final``, ``a_drain_once``, ``a_drain_complete``,
+       ``a_drain_phase`` (row accumulate units)
+
+Three properties have no checker counterpart: ``a_rw_owed`` and
+``a_read_idle`` need the per-request tracker of the formal wrapper, and
+``a_read_progress`` is a bounded-response property that a simulation can only
+sample.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Every task was run against a copy of the RTL (outside the repository) with
+one planted fault. Each copy failed on the property named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Fault
+     - Failing property (cycle)
+   * - ``bmx_host_comp``
+     - record index taken from the next head instead of the head
+     - ``a_ring_order`` (4)
+   * - ``bmx_host_comp``
+     - ``done_ready`` no longer waits for the record port to be idle
+     - ``a_one_good_owed`` (7)
+   * - ``bmx_seq``
+     - a load starts on a half in any state but loading
+     - ``a_load_free_half`` (14)
+   * - ``bmx_seq``
+     - a first panel is built without a free slot
+     - ``a_slot_first_free`` (15)
+   * - ``bmx_seq``
+     - the C gate is always open
+     - ``a_store_gate`` (18)
+   * - ``bmx_seq``
+     - the done no longer waits for ``wr_pending``
+     - ``a_done_stored`` (17)
+   * - ``bmx_seq``
+     - the done check without the hold for a write error (the RTL before the
+       fix)
+     - ``a_done_clean`` (18)
+   * - ``bmx_spad``
+     - the B stream reads the same bank as the A stream
+     - ``a_bank_read_a_read_b`` (5)
+   * - ``bmx_axi``
+     - a read completion is repeated
+     - ``a_rdone_owed`` (10)
+   * - ``bmx_axi``
+     - ``wr_pending`` is held low
+     - ``a_pending`` (3)
+   * - ``bmx_row_acc``
+     - the alignment delay is one cycle short
+     - ``a_rmw_read_phase``, ``a_port_exclusive`` (9)
+   * - ``bmx_racc_drain``
+     - even rows are read in the wrong frame phase
+     - ``a_read_phase`` (6)
+   * - ``bmx_racc_drain``
+     - the word count of even rows does not advance
+     - ``a_read_once`` (8)
+
 Model checking
 --------------
 
 Two Murphi models check the ownership and ordering rules of the engine. They
 are run by ``make model`` outside CI with rumur, whose C output is compiled with
 ``-O2 -mcx16``. A run fails on any assertion, invariant, liveness or deadlock
-error, on a cover statement that is never reached, or past five minutes.
+error, on a cover statement that is never reached, or past five minutes. The
+message-level model counts a state with no enabled rule as a deadlock. The
+pipeline model's clock rule is always enabled, so it counts a state whose every
+successor is itself (rumur's stuttering mode), and a rule restarts the ring
+once every job has its record, so that only a stuck pipeline stutters.
 
 The message-level model (``model/bmx_order.m``) treats every unit as one step
 per message. It has three jobs of two K panels and two tiles, two halves and
@@ -35,8 +287,9 @@ and bypasses of the sequencer's design are modelled.
    * - Job tags
      - 2
    * - Jobs
-     - 2: a block of 2 tiles in 2 rows, then 2 blocks of 1 tile behind a
-       fence
+     - 2, each one block of one tile. The second has C input and no fence, so
+       it loads and computes beside the first and its drain and store wait at
+       the C gate.
    * - K panels per block
      - 2
    * - Halves, slots
@@ -61,27 +314,42 @@ The pipeline model checks:
        drained exactly once, after all of its panels. A good done follows every
        panel and every row of its job.
    * - Order
-     - Dones leave in ring order. A job stores only after the record of the
-       previous job has come back. A fence job starts loading only after every
-       earlier record has come back. At most one good record is owed.
+     - Dones leave in ring order. A job stores (and reads its C input) only
+       after the record of the previous job has come back. At most one good
+       record is owed.
+   * - Progress
+     - No reachable state is stuck: from every state the pipeline can move
+       on, and every run reaches the point where the ring restarts (a cover
+       statement).
 
 The pipeline model leaves out the MXFP4 scale kinds, edge tiles, jobs of more
-than one block column, read bursts of more than one completion per kind, and
-more than one load-side and one drain-side completion in the same cycle. Error
-codes and responses are not checked. The model comment lists the details.
+than one tile, row or block, the fence, read bursts of more than one
+completion per kind, and more than one load-side and one drain-side completion
+in the same cycle. Error codes and responses are not checked. A write error
+poisons its job in the cycle in which the job's pending writes fall, whereas
+the RTL poisons it a cycle later, so the model cannot show the fault that the
+formal task ``bmx_seq_clean`` finds. The model comment lists the details.
 
-At this size the pipeline model explores 53,686 states in about 100 seconds
-on eight cores. It checks safety only. A liveness property that every job
-finishes was tried at three jobs and at two, and did not finish within five
-minutes at either size, so freedom from deadlock rests on the message-level
-model. Three jobs, which would let the tags wrap, ran past five minutes as
-well. Copies of the model with a planted fault were stopped by the matching check
-for a first panel built without a free slot and for a load started on a half
-that is still being read. A copy without the C gate was not caught: at two
-jobs the second job carries the fence, so it cannot load before the first
-job's record is back and the gate is never tested here. The C gate is
-checked by the message-level model, which catches the same fault, and by the
-top-level test ``chain``.
+With the second job unfenced and both jobs at the earlier shapes (a block of
+two tiles in two rows, then two blocks of one tile), the model did not finish
+within ten minutes, and neither did either shape alone with the other job cut
+to one tile (all on the shared machine at a load average near 30). It was cut to one tile per job. At that size it explores 41,811
+states with no error and no deadlock, and reaches every cover statement,
+including the C gate holding the second job and the ring restart. That run
+took 487 seconds on the shared machine at a load average of 28 (326 seconds of
+CPU time on eight threads), so ``make model`` stopped it at its five-minute
+limit when it was run at a load average of 30, and the target failed there.
+Jobs of several tiles, rows and blocks remain in the message-level model,
+which has two tiles per job, and the fence in the formal proof of the
+sequencer (``a_fence``) and the top-level tests.
+
+A copy of the model without the C gate (the drain head no longer waits for
+the previous record) is now caught: it stops on "stores start before the
+previous record came back" after 18,359 states. Earlier copies with a planted
+fault were stopped by the matching check for a first panel built without a
+free slot and for a load started on a half that is still being read. The
+unfenced second job gave no counterexample, so no new directed test came from
+the model.
 
 Its first runs found three gaps in the environment
 rules that the sequencer relies on: a store completes only after the drain of

@@ -71,7 +71,7 @@ accumulation. It is written in Verilog-2005 for one 450 MHz clock on ASAP7.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab test mutants
+make lint elab test formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the full design and on the
@@ -83,14 +83,16 @@ for latches, combinational loops, undriven and multiply driven nets.
 row accumulate units, then the top-level regression, with random initial
 state and the bound assertion checkers on. Each top-level job is checked byte
 for byte against the reference model and again in float64 with NumPy and
-ml-dtypes. `make mutants` runs the mutant rows of the units whose share is
+ml-dtypes. `make formal` runs the SymbiYosys proofs of record order, half
+and slot ownership, bank conflicts, read and write completions and the drain
+(see doc/verification.rst). `make mutants` runs the mutant rows of the units whose share is
 complete (see doc/mutants.rst).
 
 Outside CI, `make test-perf` runs the utilization measurements, `make model`
 runs the two Murphi models (Debian package `rumur`), `make mutants-all` runs
 all 30 mutants and `make synth` runs Yosys and OpenSTA on ASAP7 (needs
-`FLOW_HOME`). The tools are Verilator 5.052, slang 11, Yosys 0.69 and Python 3
-with NumPy and ml-dtypes.
+`FLOW_HOME`). The tools are Verilator 5.052, slang 11, Yosys 0.69 with
+SymbiYosys and abc, and Python 3 with NumPy and ml-dtypes.
 
 ## Measured results
 
@@ -106,7 +108,8 @@ RING_TAIL write.
 | MXFP4, B transposed, same shape, BF16 out, 10% random stalls on every AXI channel | ≥ 80% | 99.1% | `make test-perf` (`utilization_mxfp4`) |
 | INT8, same shape, INT32 out | | 98.7% | `make test-perf` (`utilization`) |
 | Murphi message model | no error | 2,886 states, no error | `make model` |
-| Murphi sequencer pipeline model | no error | 53,686 states, no error (safety only) | `make model` |
+| Murphi sequencer pipeline model, two jobs, the second with C input and no fence | no error, no deadlock, within 5 minutes | 41,811 states, no error, no deadlock, in 487 s at load 28; stopped at the 5-minute limit at load 30 | `make model` |
+| SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS, under 5 minutes | 8 of 8 PASS in 2 min 8 s at load 27 | `make formal` |
 | Mutants | every one killed or proved equivalent | 19 killed, 1 equivalent (not yet proved), 10 survive | `make mutants-all` |
 
 ## Known issues
@@ -130,16 +133,20 @@ RING_TAIL write.
   stage of the epilogue multiplier, 16:1 muxes ahead of the cursor step in
   the AXI read data path, and a one-cycle 32 × 256-bit drain mux in the row
   accumulate units.
-- Coverage (90% of lines and branches) and the SymbiYosys proofs are not
-  built. No property is yet written in the one-expression form that sby
-  takes.
+- Coverage (90% of lines and branches) is not built.
+- The sequencer, the AXI master and the drain are proved only to a bounded
+  depth (20 cycles, 12 cycles for reads and 10 for writes, and 14 cycles),
+  because abc pdr did not converge on them.
 - Ten mutants survive (rows 2, 3, 5, 12, 13, 14, 26, 27, 29 and 30 of the
   mutants page), mostly because the test named for them cannot reach the
   line. Row 16 is waived as equivalent without an eqy proof. CI runs only
   the array and row accumulate rows.
-- The sequencer pipeline model checks safety at two jobs. Progress is checked
-  only in the message model, and at two jobs the fenced second job keeps the
-  C gate from being exercised in the pipeline model.
+- The sequencer pipeline model runs two jobs of one tile each. Jobs of
+  several tiles, rows or blocks are left to the message model, and the fence
+  to the sequencer's bounded proof (`a_fence`) and the top-level tests.
+- `make model` failed on the shared machine: at a load average of 30 the
+  pipeline model did not finish within its five-minute limit. Run alone it
+  took 487 s at a load average of 28, about 5.5 minutes of CPU time.
 - A job with column scale or bias and more than one block trips the address
   generator's `a_vector_before_rows` assertion, for example INT8
   128 × 256 × 32 with column scale (`vector_two_blocks.jobs`). A job with C
