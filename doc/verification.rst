@@ -136,14 +136,14 @@ include the Yosys steps. The whole target took 2 minutes 8 seconds. An earlier
 run at a load average of 32, with a limit of 240 seconds, timed out four tasks,
 so the limit is 600 seconds.
 
-abc pdr did not converge within five minutes (on the shared machine) on the sequencer, the AXI
-master or the drain, so their tasks are bounded. Twenty cycles from reset
-reach one complete job of one tile and the loads and compute of a second. The
-read side of the AXI master keeps 16 read ID contexts whatever the number of
-requests, and 12 cycles take a request through issue, data and completion
-with room for the progress bound. Ten cycles on the write side cover a burst
-from header to response and a record behind it. The drain's 14 cycles cover
-a complete command of one tile with rows in both units.
+On the shared machine abc pdr did not converge within five minutes on the
+sequencer, the AXI master or the drain, so their tasks are bounded. Twenty
+cycles from reset reach one complete job of one tile and the loads and compute
+of a second. The read side of the AXI master keeps 16 read ID contexts
+whatever the number of requests, and 12 cycles take a request through issue,
+data and completion with room for the progress bound. Ten cycles on the write
+side cover a burst from header to response and a record behind it. The drain's
+14 cycles cover a complete command of one tile with rows in both units.
 
 ``bmx_seq_clean`` found a fault in the RTL, at cycle 18. The AXI master
 lowers a tag's ``wr_pending`` bit in the same cycle as it pulses the error
