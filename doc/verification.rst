@@ -23,8 +23,10 @@ The sizes are those at which requests collide. The sequencer holds at most two
 jobs at once, of 1 to 64 rows and columns (up to a 2 × 2 block on slots 0 to 3)
 and 1 to 512 K steps, in any input format but MXFP4. The AXI master has at
 most two requests open (descriptor or unit, 1 to 64 bytes, so a request may
-split at 4 KiB), bursts of up to four beats, and a memory that answers read
-bursts in order within an ID and in any order across IDs. The drain runs with
+split at 4 KiB), a memory that answers read bursts in order within an ID and
+in any order across IDs, and write bursts of up to four beats whose header
+comes ahead of their beats. Dropped bursts (``wq_drop``) and headers that
+follow their beats are not covered. The drain runs with
 two row units and commands of one or two tiles on slots 0 to 3. The row
 unit's proof takes drain reads in odd frame phases as given, which the drain's
 own task checks. Every assumption sits in the wrapper under a comment.
@@ -52,7 +54,7 @@ checking), not by a proof.
      - prove
      - unbounded
      - PASS
-     - 83
+     - 64
    * - ``bmx_seq_own`` (``bmx_seq``)
      - ``a_load_free_half``: no load of a half between the first compute
        command on it and its release (or the feeders going idle).
@@ -70,14 +72,14 @@ checking), not by a proof.
      - bmc
      - 20 cycles
      - PASS
-     - 115
+     - 84
    * - ``bmx_seq_clean`` (``bmx_seq``)
      - ``a_done_clean``: no good done for a job that has seen an error
        response.
      - bmc
      - 20 cycles
      - PASS
-     - 45
+     - 48
    * - ``bmx_spad`` (``bmx_spad``)
      - ``a_bank_write_read_a``, ``a_bank_write_read_b``,
        ``a_bank_read_a_read_b``: no two accesses meet in one bank in one
@@ -86,7 +88,7 @@ checking), not by a proof.
      - prove
      - unbounded
      - PASS
-     - 21
+     - 20
    * - ``bmx_axi_read`` (``bmx_axi``)
      - ``a_rdone_owed``: every read completion matches an open request by
        destination, address and tag, so none is repeated. ``a_rw_owed``: read
@@ -98,7 +100,7 @@ checking), not by a proof.
      - bmc
      - 12 cycles
      - PASS
-     - 120
+     - 81
    * - ``bmx_axi_write`` (``bmx_axi``)
      - ``a_wdone_owed``: every write response matches an open burst of its
        tag. ``a_pending``: ``wr_pending`` is high exactly while a burst of the
@@ -107,7 +109,7 @@ checking), not by a proof.
      - bmc
      - 20 cycles
      - PASS
-     - 13
+     - 9
    * - ``bmx_row_acc`` (``bmx_row_acc``)
      - ``a_rmw_read_phase``, ``a_rmw_write_phase``: the accumulator read in
        frame phase 6 and its write in phase 0, for any grouping of sums 32 or
@@ -116,7 +118,7 @@ checking), not by a proof.
      - prove
      - unbounded
      - PASS
-     - 74
+     - 33
    * - ``bmx_racc_drain`` (``bmx_racc_drain``, two row units)
      - ``a_read_owned``: each read is a word of the oldest command, of a row
        below its ``mv``, from a final slot. ``a_read_once``: no word read
@@ -128,11 +130,11 @@ checking), not by a proof.
      - bmc
      - 14 cycles
      - PASS
-     - 8
+     - 4
 
 Times are wall-clock seconds of one ``make formal`` run with four tasks at a
-time, on a machine whose load average was about 27 during the run, and
-include the Yosys steps. The whole target took 2 minutes 8 seconds. An earlier
+time, on a machine whose load average was about 19 during the run, and
+include the Yosys steps. The whole target took 1 minute 33 seconds. An earlier
 run at a load average of 32, with a limit of 240 seconds, timed out four tasks,
 so the limit is 600 seconds.
 

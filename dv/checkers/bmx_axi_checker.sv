@@ -396,7 +396,7 @@ module bmx_axi_checker (
       requests_open <= requests_open + ((rq_valid && rq_ready) ? 1 : 0) +
           ((dq_valid && dq_ready) ? 1 : 0) - (rdone_valid ? 1 : 0);
       for (int j = 0; j < `BMX_JOBS; j++) begin
-        bursts_open[j] <= bursts_open[j] + ((wq_valid && wq_ready && wq_job == j) ? 1 : 0) -
+        bursts_open[j] <= bursts_open[j] + ((wq_valid && wq_ready && !wq_drop && wq_job == j) ? 1 : 0) -
             ((wdone_valid && wdone_job == j) ? 1 : 0);
       end
     end

@@ -30,6 +30,7 @@ module bmx_axi_formal (
     input wire [`BMX_ADDR_W-1:0] wq_addr,
     input wire [            3:0] wq_len,
     input wire [ `BMX_JOB_W-1:0] wq_job,
+    input wire                   wq_drop,
     input wire                   wd_valid,
     input wire [`BMX_DATA_W-1:0] wd_data,
     input wire [`BMX_STRB_W-1:0] wd_strb,
@@ -86,7 +87,6 @@ module bmx_axi_formal (
   wire [            1:0] rdone_resp;
   wire                   wq_ready;
   wire                   wd_ready;
-  wire                   wd_last;
   wire [       JOBS-1:0] wr_pending;
   wire                   wdone_valid;
   wire [      JOB_W-1:0] wdone_job;
@@ -161,11 +161,11 @@ module bmx_axi_formal (
       .wq_addr       (wq_addr),
       .wq_len        (wq_len),
       .wq_job        (wq_job),
+      .wq_drop       (wq_drop),
       .wd_valid      (wd_valid),
       .wd_ready      (wd_ready),
       .wd_data       (wd_data),
       .wd_strb       (wd_strb),
-      .wd_last       (wd_last),
       .wr_pending    (wr_pending),
       .wdone_valid   (wdone_valid),
       .wdone_job     (wdone_job),
@@ -438,8 +438,6 @@ module bmx_axi_formal (
     wq_job_reg  <= wq_job;
   end
 
-  assign wd_last = beats_owed_reg == 5'd1;
-
   // host: one record at a time, held until taken
   reg rec_out_reg;
   reg rec_held_reg;
@@ -460,6 +458,7 @@ module bmx_axi_formal (
   always @(*) begin
     if (rst_n) begin
       assume (!wq_valid || beats_owed_reg == 5'd0);
+      assume (!wq_valid || !wq_drop);
       assume (!wq_valid || wq_len <= 4'd3);
       assume (!wq_valid || (wq_addr[4:0] == 5'd0 && wq_addr[11:5] <= 7'd124));
       assume (!wd_valid || beats_owed_reg != 5'd0);

@@ -111,7 +111,7 @@ otherwise, counted from the RING_TAIL write.
 | INT8, same shape, BF16 out, 200-cycle write responses | ≥ 85% | 98.6% | `make test-perf` (`utilization_write_slow`) |
 | Murphi message model | no error | 2,886 states, no error | `make model` |
 | Murphi sequencer pipeline model, two jobs, the second with C input and no fence | no error, no deadlock, within 5 minutes | 41,811 states, no error, no deadlock, in 487 s at load 28; stopped at the 5-minute limit at load 30 | `make model` |
-| SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS, under 5 minutes | 8 of 8 PASS in 2 min 8 s at load 27 | `make formal` |
+| SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS, under 5 minutes | 8 of 8 PASS in 1 min 33 s at load 19 | `make formal` |
 | Mutants | every one killed or proved equivalent | 19 killed, 1 equivalent (not yet proved), 10 survive | `make mutants-all` |
 
 ## Known issues
