@@ -76,17 +76,17 @@ make lint elab test formal mutants
 
 `make lint` runs Verilator `-Wall` and slang on the full design and on the
 array at 4 × 4, and fails when a file in `rtl/` or `dv/checkers/` differs from
-the output of `verible-verilog-format` with the flags in the Makefile
-(`make format` rewrites them). `make elab` reads the whole design into Yosys and checks it
-for latches, combinational loops, undriven and multiply driven nets.
+the output of `verible-verilog-format` with the flags in the Makefile (`make
+format` rewrites them). `make elab` reads the whole design into Yosys and
+checks it for latches, combinational loops, undriven and multiply driven nets.
 `make test` runs the unit testbenches of the AXI master, the MAC array and the
-row accumulate units, then the top-level regression, with random initial
-state and the bound assertion checkers on. Each top-level job is checked byte
-for byte against the reference model and again in float64 with NumPy and
-ml-dtypes. `make formal` runs the SymbiYosys proofs of record order, half
-and slot ownership, bank conflicts, read and write completions and the drain
-(see doc/verification.rst). `make mutants` runs the mutant rows of the units whose share is
-complete (see doc/mutants.rst).
+row accumulate units, then the top-level regression, with random initial state
+and the bound assertion checkers on. Each top-level job is checked byte for
+byte against the reference model and again in float64 with NumPy and ml-
+dtypes. `make formal` runs the SymbiYosys proofs of record order, half and
+slot ownership, bank conflicts, read and write completions and the drain (see
+doc/verification.rst). `make mutants` runs the mutant rows of the units whose
+share is complete (see doc/mutants.rst).
 
 Outside CI, `make test-perf` runs the utilization measurements, `make model`
 runs the two Murphi models (Debian package `rumur`), `make mutants-all` runs
