@@ -82,8 +82,8 @@ checks it for latches, combinational loops, undriven and multiply driven nets.
 `make test` runs the unit testbenches of the AXI master, the MAC array and the
 row accumulate units, then the top-level regression, with random initial state
 and the bound assertion checkers on. Each top-level job is checked byte for
-byte against the reference model and again in float64 with NumPy and ml-
-dtypes. `make formal` runs the SymbiYosys proofs of record order, half and
+byte against the reference model and again in float64 with NumPy and
+ml-dtypes. `make formal` runs the SymbiYosys proofs of record order, half and
 slot ownership, bank conflicts, read and write completions and the drain (see
 doc/verification.rst). `make mutants` runs the mutant rows of the units whose
 share is complete (see doc/mutants.rst).
