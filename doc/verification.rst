@@ -201,8 +201,17 @@ sample.
 Planted faults
 ~~~~~~~~~~~~~~
 
-Every task was run against a copy of the RTL (outside the repository) with
-one planted fault. Each copy failed on the property named.
+Every task was run against copies of the RTL (outside the repository), each
+with one planted fault, and each copy failed on the property named, at the
+cycle given. The drain and AXI faults were run again after the drain and the
+write path changed, with the same results. No fault was planted for
+``a_compute_loaded``, ``a_done_oldest``, ``a_fence``, ``a_flush_idle``,
+``a_slot_own``, ``a_drain_finished``, ``a_head_order``, ``a_rw_owed``,
+``a_read_idle``, ``a_read_progress``, ``a_write_idle``, ``a_rec_done_owed``,
+``a_bank_write_read_b``, ``a_read_owned`` (scratchpad and drain),
+``a_rmw_write_phase``, ``a_done_all``, ``a_done_owed``, ``a_ep_owed``,
+``a_words_held`` and ``a_idle_drained``, so these have been shown to hold
+but not to fail.
 
 .. list-table::
    :header-rows: 1
@@ -216,6 +225,9 @@ one planted fault. Each copy failed on the property named.
    * - ``bmx_host_comp``
      - ``done_ready`` no longer waits for the record port to be idle
      - ``a_one_good_owed`` (7)
+   * - ``bmx_host_comp``
+     - an error record carries the good code
+     - ``a_good_after_done`` (4)
    * - ``bmx_seq``
      - a load starts on a half in any state but loading
      - ``a_load_free_half`` (14)
@@ -235,14 +247,20 @@ one planted fault. Each copy failed on the property named.
    * - ``bmx_spad``
      - the B stream reads the same bank as the A stream
      - ``a_bank_read_a_read_b`` (5)
+   * - ``bmx_spad``
+     - the A stream reads the other half
+     - ``a_bank_write_read_a`` (5)
    * - ``bmx_axi``
      - a read completion is repeated
      - ``a_rdone_owed`` (10)
    * - ``bmx_axi``
      - ``wr_pending`` is held low
      - ``a_pending`` (3)
+   * - ``bmx_axi``
+     - record responses are also reported as data responses
+     - ``a_wdone_owed``, ``a_pending`` (5)
    * - ``bmx_row_acc``
-     - the alignment delay is one cycle short
+     - the alignment delay is one cycle off
      - ``a_rmw_read_phase``, ``a_port_exclusive`` (9)
    * - ``bmx_racc_drain``
      - even rows are read in the wrong frame phase
