@@ -1,5 +1,5 @@
-# Balsamroot-MXU build targets: lint, elab and test run in CI; model, synth
-# and pnr run outside it.
+# Balsamroot-MXU build targets: lint, elab, test, formal and mutants run in
+# CI; model, synth and pnr run outside it.
 
 SHELL := /bin/bash
 BUILD ?= build
@@ -9,7 +9,7 @@ FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
 FORMAT_FILES := $(wildcard rtl/*.v dv/checkers/*.sv)
 export TMPDIR := /tmp
 
-.PHONY: all lint format elab test test-unit test-top test-perf mutants mutants-all model synth clean
+.PHONY: all lint format elab test test-unit test-top test-perf formal mutants mutants-all model synth clean
 
 all: lint elab test
 
@@ -44,6 +44,10 @@ test-top:
 
 test-perf:
 	REUSE=1 dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/perf.list $(JOBS)
+
+# SymbiYosys proofs at small sizes, four tasks at a time
+formal:
+	dv/scripts/run_formal.sh $(BUILD)/formal 4
 
 # mutant rows of the units whose share is complete: the array and the row
 # accumulate units (row 16 is waived as equivalent, see the mutants page)
