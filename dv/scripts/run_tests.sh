@@ -19,11 +19,12 @@ checkers=$(ls "$root"/dv/checkers/*.sv 2>/dev/null || true)
 tb="$root/dv/tb"
 
 # REUSE=1 runs an existing build; KNOWN=1 runs the known-issues list, whose
-# failures are reported but do not fail the run
+# failures are reported but do not fail the run; VFLAGS adds Verilator
+# options (--coverage-user writes the cover points to coverage.dat of each run)
 if [ -n "${REUSE:-}" ] && [ -x "$build/obj/Vtb_top" ]; then
   :
 elif ! verilator --binary --timing --assert -j "$jobs" --top-module tb_top \
-  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style ${VFLAGS:-} \
   -I"$root/rtl/include" -I"$tb" -Mdir "$build/obj" -o Vtb_top \
   "$tb/bmx_tb_pkg.sv" "$tb/bmx_axi_if.sv" "$tb/bmx_axil_if.sv" $rtl $checkers "$tb/tb_top.sv" \
   >"$build/build.log" 2>&1; then
@@ -43,7 +44,8 @@ while read -r name seed _; do
   start=$(date +%s)
   status=FAIL
   if timeout "${TEST_TIMEOUT:-3600}" "$build/obj/Vtb_top" +TEST="$name" +SEED="$seed" \
-    +DUMP="$run/dump" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$run/log" 2>&1 &&
+    +DUMP="$run/dump" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$run/coverage.dat" +CASES="$root/dv/tests/cases" >"$run/log" 2>&1 &&
     grep -q '^TEST PASSED' "$run/log" &&
     python3 "$root/dv/scripts/check_float64.py" "$run/dump" >>"$run/log" 2>&1; then
     status=PASS

@@ -20,6 +20,7 @@ class axi_memory;
   int rvalid_stall_percent = 0;
   int bvalid_stall_percent = 0;
   bit reorder = 1;
+  bit interleave = 1;
   bit check_wvalid_gaps = 1;
 
   // error injection
@@ -102,10 +103,41 @@ class axi_memory;
   int unsigned peak_reads;
   int unsigned peak_writes;
 
+  // what each address holds, for the error and port cover points
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;
+    access_phase_e   read_phase;
+    access_phase_e   write_phase;
+  } region_t;
+  region_t regions[$];
+  memory_coverage coverage;
+  bit interleaved_beat;
+  bit write_data_first;
+
   function new(virtual bmx_axi_if vif, virtual bmx_axil_if sys, mem_image image);
     this.vif   = vif;
     this.sys   = sys;
     this.image = image;
+    coverage   = new();
+  endfunction
+
+  function void add_region(longint unsigned low, longint unsigned bytes, access_phase_e read_phase,
+                           access_phase_e write_phase);
+    region_t region;
+    if (bytes == 0) return;
+    region.low = low;
+    region.high = low + bytes - 1;
+    region.read_phase = read_phase;
+    region.write_phase = write_phase;
+    regions.push_back(region);
+  endfunction
+
+  function access_phase_e phase_of(longint unsigned addr, bit is_write);
+    for (int i = regions.size() - 1; i >= 0; i--)
+    if (addr >= regions[i].low && addr <= regions[i].high)
+      return is_write ? regions[i].write_phase : regions[i].read_phase;
+    return PHASE_UNKNOWN;
   endfunction
 
   function void add_error(longint unsigned low, longint unsigned high, bit is_write,
@@ -155,6 +187,7 @@ class axi_memory;
       if (error_ranges[i].is_write == is_write && low <= error_ranges[i].high &&
           high >= error_ranges[i].low) begin
         error_hits++;
+        coverage.error_cg.sample(error_ranges[i].resp, is_write, phase_of(low, is_write));
         return error_ranges[i].resp;
       end
     end
@@ -213,8 +246,26 @@ class axi_memory;
       sample_write_response();
       match_writes();
       drive();
+      sample_port();
     end
   endtask
+
+  function void sample_port();
+    int unsigned ids_busy;
+    bit id_at_limit;
+    ids_busy = 0;
+    id_at_limit = 0;
+    foreach (read_queue[id]) begin
+      if (read_queue[id].size() > 0) ids_busy++;
+      if (read_queue[id].size() >= 4) id_at_limit = 1;
+    end
+    coverage.port_cg.sample(reads_outstanding, ids_busy, id_at_limit, writes_outstanding,
+                            vif.arvalid && !vif.arready, vif.awvalid && !vif.awready,
+                            vif.wvalid && !vif.wready, write_data_first, vif.rvalid && !vif.rready,
+                            interleaved_beat);
+    write_data_first = 0;
+    interleaved_beat = 0;
+  endfunction
 
   function void sample_read_address();
     bit [66:0] payload;
@@ -307,6 +358,7 @@ class axi_memory;
     w_payload = payload;
     if (vif.wvalid && vif.wready) begin
       write_beat_t beat;
+      if (address_queue.size() <= data_bursts.size()) write_data_first = 1;
       beat.data   = vif.wdata;
       beat.strobe = vif.wstrb;
       current_beats.push_back(beat);
@@ -383,6 +435,9 @@ class axi_memory;
     if (read_queue[id].size() > 0 && read_queue[id][0].ready_cycle <= sys.cycle)
       eligible.push_back(id);
     if (eligible.size() == 0) return -1;
+    if (!interleave)
+      foreach (read_queue[id])
+      if (read_queue[id].size() > 0 && read_queue[id][0].sent > 0) return id;
     if (reorder) return eligible[$urandom_range(eligible.size()-1)];
     best = eligible[0];
     foreach (eligible[i])
@@ -420,6 +475,9 @@ class axi_memory;
         vif.rlast <= burst.sent == burst.beats - 1;
         beat_presented = 1;
         presented_id   = id;
+        foreach (read_queue[other])
+        if (other != id && read_queue[other].size() > 0 && read_queue[other][0].sent > 0)
+          interleaved_beat = 1;
       end
     end
     vif.rvalid <= beat_presented;

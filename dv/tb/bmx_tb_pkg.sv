@@ -43,8 +43,10 @@ package bmx_tb_pkg;
 
   `include "mem_image.svh"
   `include "job.svh"
+  `include "coverage.svh"
   `include "ref_model.svh"
   `include "axi_memory.svh"
+  `include "memory_profile.svh"
   `include "axil_driver.svh"
   `include "job_builder.svh"
   `include "scoreboard.svh"
@@ -72,6 +74,7 @@ package bmx_tb_pkg;
   `include "test_chain.svh"
   `include "test_queue.svh"
   `include "test_early_resume.svh"
+  `include "test_constrained.svh"
   `include "test_select.svh"
 
 endpackage

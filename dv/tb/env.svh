@@ -6,6 +6,7 @@ class env;
   axil_driver host;
   job_builder builder;
   scoreboard board;
+  job_coverage coverage;
 
   // software view of the rings
   longint unsigned ring_base;
@@ -36,6 +37,7 @@ class env;
     host = new(sys);
     builder = new(image, 64'h0000_A000_0000_0000 + 64'($urandom_range(255)) * 64'h1_0000_0000);
     board = new(image, memory);
+    coverage = new();
     void'($value$plusargs("DUMP=%s", dump_dir));
   endfunction
 
@@ -88,6 +90,8 @@ class env;
     comp_base = completions != 0 ? completions : builder.allocate(32 * ring_entries, 0);
     image.fill_value(comp_base, 32 * ring_entries, 8'h00);
     ring_regions.push_back('{ring_base, ring_base + 64 * ring_entries});
+    memory.add_region(ring_base, 64 * ring_entries, PHASE_DESCRIPTOR_READ, PHASE_UNKNOWN);
+    memory.add_region(comp_base, 32 * ring_entries, PHASE_UNKNOWN, PHASE_RECORD_WRITE);
     write_reg(REG_RING_BASE_LO, ring_base[31:0]);
     write_reg(REG_RING_BASE_HI, {16'h0, ring_base[47:32]});
     write_reg(REG_RING_SIZE, log2_entries);
@@ -118,11 +122,31 @@ class env;
     else descriptor_submissions[ring_base+64*longint'(tail)] = 1;
     code = ref_model::validate(j);
     if (code != 0) j.expected_code = code;
+    if (code == 0) begin
+      coverage.sample(j);
+      add_regions(j);
+    end
     // a job whose record fails still writes its whole C
     if (j.expected_code == 0 || j.expected_code == 8'hFF) ref_model::compute(j, image, j.expected);
     if (dump_dir != "" && j.expected_code == 0) dump_inputs(j);
     pending[tail] = j;
     tail = (tail + 1) % ring_entries;
+  endfunction
+
+  function void add_regions(job j);
+    memory.add_region(j.a_base, (j.a_rows() - 1) * j.a_stride + j.a_row_bytes(), PHASE_OPERAND_READ,
+                      PHASE_UNKNOWN);
+    memory.add_region(j.b_base, (j.b_rows() - 1) * j.b_stride + j.b_row_bytes(), PHASE_OPERAND_READ,
+                      PHASE_UNKNOWN);
+    memory.add_region(j.c_base, (longint'(j.m) - 1) * j.c_stride + j.c_row_bytes(),
+                      PHASE_C_INPUT_READ, PHASE_C_WRITE);
+    if (j.in_format == 3'd3) begin
+      memory.add_region(j.a_scale_base, j.groups() * j.m, PHASE_SCALE_READ, PHASE_UNKNOWN);
+      memory.add_region(j.b_scale_base, j.groups() * j.n, PHASE_SCALE_READ, PHASE_UNKNOWN);
+    end
+    if (j.column_scale)
+      memory.add_region(j.column_scale_base, 4 * longint'(j.n), PHASE_VECTOR_READ, PHASE_UNKNOWN);
+    if (j.bias) memory.add_region(j.bias_base, 4 * longint'(j.n), PHASE_VECTOR_READ, PHASE_UNKNOWN);
   endfunction
 
   task ring_doorbell();

@@ -191,7 +191,7 @@ class test_select;
         t = new(e, name);
         return t;
       end
-      default: return null;
+      default: return random_tests::create(name, e);
     endcase
   endfunction
 endclass
