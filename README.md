@@ -147,3 +147,17 @@ RING_TAIL write.
   about two thirds of peak in the sequencer's own testbench.
 - The descriptor prefetch holds four descriptors besides the four jobs
   inside, so up to eight entries past RING_HEAD can be read.
+- A job with column scale or bias that spans more than one block stops on
+  the address generators' assertion `a_vector_before_rows`
+  (`case_vector_blocks`: INT8, M = N = 160, K = 32, bias, FP32 output).
+- A job with C input followed in the same doorbell by a job with column
+  scale whose N is not a multiple of 64 stops on the AXI master's assertion
+  `a_rq_stable` with 200-cycle reads (`case_c_input_then_scale`).
+- An error response on a completion record with eight jobs queued behind
+  it stops on the sequencer's assertion `a_job_hold`
+  (`case_record_error_deep`). Four jobs behind pass.
+- Most seeds of the constrained-random tests hit one of the three faults
+  above, so the regression carries only the seeds that pass and the
+  known-issues list carries failing seeds of every random test, including
+  every seed of `random_errors`, `random_long` and `random_errors_long`
+  tried so far.
