@@ -293,8 +293,290 @@ Cover points
        C gate
      - ``chain``
 
-The cover points are reached by construction and are not yet collected as
-coverage data.
+The cover points above are reached by construction. Those collected as
+coverage data are listed under Functional coverage.
+
+Random generation
+-----------------
+
+The random tests draw every job from the constraints of the job class
+(``job.svh``) with ``randomize()``, which takes scalar fields only. The
+job builder then places the operands and fills their bytes with
+``$urandom``, because Verilator's solver is slow (about ten draws a second
+here) and mishandles array sizes. Each test also draws one memory profile
+(``memory_profile.svh``) and prints it with every job, so that a failing
+seed can be read from its log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Constraint and weight
+   * - Input format
+     - Uniform over the formats the test allows
+   * - Output format
+     - Uniform over FP32, INT32, BF16, E4M3 and INT8
+   * - Transpose A, transpose B
+     - Each transposed one draw in three
+   * - M and N
+     - 1 (weight 2), 31, 32, 33, 63, 64 and 65 (weight 1 each), or uniform
+       from 1 to the test's limit (weight 8)
+   * - K
+     - As M, plus a last group that is not full (K above 33 and not a
+       multiple of 32, weight 3), with weight 5 for the uniform draw. With
+       MXFP4 input this is the partial MX group.
+   * - Size budget
+     - A shape whose M·N·K exceeds the test's budget has its largest
+       uniform dimension halved until it fits, so the edge values stay
+   * - Strides of A and B
+     - Dense (weight 4), odd and at least one byte longer than the row
+       (2), a multiple of 256 bytes (2), or up to 316 bytes longer than the
+       row (2). A multiple of 256 bytes puts every row in one bank under a
+       flat placement, and with a transposed operand it gives the case of
+       the design review.
+   * - C stride
+     - Dense (4), odd (2), a multiple of 256 bytes (1), or longer than the
+       row (3)
+   * - Base of A, B and C
+     - 32-byte aligned (3), at a random byte offset (3), or placed so
+       that the first row crosses a 4 KiB boundary (2)
+   * - C input, column scale, bias, ReLU
+     - Each set one draw in four
+   * - Fence
+     - Set one draw in eight
+   * - Operand values
+     - Random codes of the format (weight 5); a few NaN, infinity, zero,
+       subnormal and extreme operands, NaN, zero and extreme MX scales, and
+       NaN, infinity and saturating C inputs (2); a quarter of the
+       operands at the largest magnitudes with large MX and column scales,
+       so that every output format saturates (2); half of the operands zero
+       or subnormal with small scales (1)
+
+Every region is allocated after the previous one with at least 64 bytes
+between them, so no C overlaps another job's inputs and no two regions
+share a 32-byte beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory profile field
+     - Constraint and weight
+   * - Read latency
+     - 1 to 10 cycles (2), 11 to 80 (4), 81 to 199 (2), or 200 (2), plus
+       a jitter of 0 (2) or 1 to 60 cycles (3)
+   * - Write response latency
+     - 1 to 10 cycles (3), 11 to 60 (4) or 61 to 200 (2), plus a jitter of
+       0 (2) or 1 to 40 cycles (3)
+   * - Ready and valid deassertion, separately for AR, R, AW, W and B
+     - None (4), 1 to 20% of cycles (4), or 21 to 50% (1)
+   * - Read responses reordered across IDs
+     - On (3) or in issue order (1)
+   * - Read beats of different IDs interleaved
+     - On (3), or each burst returned whole (1)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Jobs
+   * - ``random_int8``, ``random_fp8``, ``random_mxfp4``, ``random_mixed``
+     - Four rounds of one to fifteen jobs in a ring of 4 to 16 entries, in
+       INT8, E4M3 and E5M2, MXFP4, or every format. Free dimensions up to
+       160, at most 800,000 MACs a job.
+   * - ``case_NAME``
+     - The rounds, jobs, errors and memory profile of
+       ``dv/tests/cases/NAME.case``, with operand bytes drawn from the seed
+   * - ``random_errors``
+     - Seven rounds with free dimensions up to 96. In every round one job
+       gets SLVERR or DECERR on one byte that it must access, taking the
+       access kinds (descriptor, operand, MX scale, column scale or bias, C
+       input, C write, completion record) in turn. The failed job gets its
+       code, the jobs behind it run after the resume.
+   * - ``random_long``
+     - Eight rounds with free dimensions up to 400, at most 12 million MACs
+       a job
+   * - ``random_errors_long``
+     - As ``random_errors`` with fourteen rounds, so that every access kind
+       meets both responses, and dimensions up to 200
+   * - ``case_coverage_errors``, ``case_coverage_formats``
+     - Case files that reach the cover points the regression's seeds
+       miss: SLVERR on a descriptor, a column scale and a C input read,
+       E5M2 to E4M3 and INT32 output, both operands transposed, and a
+       transposed A with a longer even stride
+
+Most seeds of the random tests stop on one of three faults of the design
+that the known-issues list names, each with a reduced case file
+(``case_vector_blocks``, ``case_c_input_then_scale``,
+``case_record_error_deep``). The regression therefore runs the seeds
+that pass on the design as it stands, and the known-issues list runs
+failing seeds of every random test. Every seed of ``random_long`` and
+``random_errors_long`` tried so far fails, so the long list has no random
+entry yet.
+
+A random test prints its memory profile and every round in the case file
+format, so a failing seed becomes a case file by copying those lines from
+its log. A case file holds these lines (``#`` starts a comment):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Fields
+   * - ``profile``
+     - Read latency and jitter, write response latency and jitter, stall
+       percentages of AR, R, AW, W and B, reorder, interleave
+   * - ``round``
+     - Starts the jobs of one doorbell
+   * - ``job``
+     - M, N, K, input and output format, transpose A and B, ReLU, C input,
+       column scale, bias, fence, the A, B and C strides in bytes, the
+       offsets of the A, B and C bases in their 4 KiB pages, and the value
+       mix (0 plain, 1 special, 2 large, 3 small)
+   * - ``error``
+     - Access kind (0 descriptor, 1 operand, 2 MX scale, 3 column scale or
+       bias, 4 C input, 5 C write, 6 completion record) and response (2
+       SLVERR, 3 DECERR) for one byte of the job above
+
+To narrow a failure by hand, the binary takes ``+INPUTS=`` and
+``+OUTPUTS=`` (format masks), ``+TRANSPOSE=`` (bit 0 A, bit 1 B),
+``+EPILOGUE=`` (bit 0 ReLU, 1 C input, 2 column scale, 3 bias),
+``+FENCE=``, ``+A_STRIDE=``, ``+B_STRIDE=``, ``+C_STRIDE=`` (0 dense,
+1 odd, 2 multiple of 256, 3 longer), ``+PLACEMENT=`` (0 aligned,
+1 unaligned, 2 crossing 4 KiB), ``+VALUES=``, ``+MAX_DIMENSION=``,
+``+ROUNDS=`` and ``+JOBS=``. Each holds its field for every job of the run.
+
+Functional coverage
+-------------------
+
+The job class and the memory model carry covergroups. The environment
+samples the job covergroup for every well-formed job that it queues, in
+every test, and the memory model samples its port covergroup in every
+cycle out of reset and its error covergroup on every error response.
+Verilator collects them when the testbench is built with
+``--coverage-user``, which ``run_tests.sh`` takes through ``VFLAGS``:
+
+::
+
+   VFLAGS=--coverage-user dv/scripts/run_tests.sh build/cov dv/tests/cases/regress.list 2
+
+Every run then writes ``coverage.dat`` in its own folder, and
+``verilator_coverage`` merges and reports them. Verilator ignores
+``binsof`` and ``ignore_bins``, so no cross contains a combination that
+cannot happen. The access kind of an error therefore names its channel,
+and the channel is a cover point of its own.
+
+The job covergroup (``job_cg``) holds these cover points. Each cross
+contains every combination of its cover points' bins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Reached by
+   * - ``input_format``, ``output_format``
+     - every input format, every output format
+     - ``epilogue``, the random tests
+   * - ``a_layout``, ``b_layout``
+     - natural, transposed
+     - ``int8_transposed``, the random tests
+   * - ``input_by_output``
+     - input format × output format (20)
+     - ``epilogue``, ``random_errors``, ``case_coverage_formats``
+   * - ``input_by_transposes``
+     - input format × A layout × B layout (16)
+     - ``random_errors``, ``case_coverage_formats``
+   * - ``m_size``, ``n_size``, ``k_size``
+     - 1, 2 to 30, 31, 32, 33, 34 to 62, 63, 64, 65, above 65
+     - ``int8_edges``, ``int8_random``, the random tests
+   * - ``k_last_group``, ``last_group_by_input``
+     - whole or partial last group, for every input format (a partial MX
+       group for MXFP4)
+     - ``random_mixed``, ``epilogue``, ``mxfp4``
+   * - ``c_input_flag``, ``column_scale_flag``, ``bias_flag``,
+       ``relu_flag``, ``fence_flag``
+     - off, on
+     - ``epilogue``, ``chain``, the random tests
+   * - ``c_input_by_output``, ``column_scale_by_output``,
+       ``relu_by_output``
+     - output format × flag (10 each)
+     - ``epilogue``
+   * - ``a_stride_class``, ``b_stride_class``, ``c_stride_class``
+     - dense, odd, multiple of 256 bytes, longer and even
+     - ``random_errors``, the random tests
+   * - ``a_stride_by_layout``, ``b_stride_by_layout``
+     - layout × stride class (8 each). A transposed operand with a
+       stride that is a multiple of 256 bytes is the bank case of the
+       design review.
+     - ``random_errors``, ``int8_random``
+   * - ``base_alignment``
+     - every base aligned to 32 bytes, some base unaligned
+     - ``int8_unaligned``, the random tests
+   * - ``row_crosses_4k``
+     - a row of A, B or C crosses a 4 KiB boundary
+     - most tests
+
+The memory model's port covergroup (``port_cg``) is sampled in every
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Reached by
+   * - ``reads_in_flight``
+     - none, 1 to 15, 16 to 63, all 64
+     - every test
+   * - ``read_ids_busy``
+     - none, 1 to 15, all 16 IDs
+     - every test
+   * - ``read_id_full``
+     - four bursts outstanding on one ID
+     - most tests
+   * - ``writes_in_flight``
+     - none, 1 to 7, all 8
+     - every test
+   * - ``read_address_stalled``, ``write_address_stalled``,
+       ``write_data_stalled``
+     - ``arvalid``, ``awvalid`` or ``wvalid`` held against a low ready
+     - ``ready_random`` and the random tests with stalls
+   * - ``write_data_first``
+     - a W beat accepted before the AW of its burst
+     - the random tests with AW stalls
+   * - ``read_data_paused``
+     - ``rready`` low with ``rvalid`` high (the pending-word cycle)
+     - most tests
+   * - ``read_beats_interleaved``
+     - a beat of one ID while a burst of another ID is part sent
+     - most tests
+
+The error covergroup (``error_cg``) is sampled on every error response.
+The access kind is looked up from the regions that the environment
+registers for each job and ring.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Reached by
+   * - ``response``, ``channel``
+     - SLVERR, DECERR; read, write
+     - ``random_errors``
+   * - ``access``
+     - descriptor read, operand read, MX scale read, column scale or bias
+       read, C input read, C write, completion record write
+     - ``random_errors``, ``axi_read_error``
+   * - ``response_by_access``
+     - response × access (14)
+     - ``random_errors``, ``case_coverage_errors``, ``error_last_panel``,
+       ``scale_read_error``
+
+The tests named hold hits in their coverage files, read from one run of
+every regression entry with ``--coverage-user`` on the design as it
+stands, in which every bin was hit. The four long-list entries were not
+run for this, and the known-issues list is not counted.
 
 Readings of the specification
 -----------------------------
