@@ -156,6 +156,10 @@ RING_TAIL write.
 - An error response on a completion record with eight jobs queued behind
   it stops on the sequencer's assertion `a_job_hold`
   (`case_record_error_deep`). Four jobs behind pass.
+- In all three cases, and in six failing random seeds run the same way,
+  the results, records and write counts still match the reference model
+  when the run is allowed to continue past the assertion
+  (`+verilator+error+limit+N`), so no corruption is seen at the ports.
 - Most seeds of the constrained-random tests hit one of the three faults
   above, so the regression carries only the seeds that pass and the
   known-issues list carries failing seeds of every random test, including
