@@ -18,9 +18,9 @@ module bmx_epi (
     input  wire [ `BMX_JOB_W-1:0] ep_job,
     /* verilator lint_off UNUSEDSIGNAL */
     // contexts are chosen by row parity
-    input  wire [            4:0] ep_row,
+    input  wire [ `BMX_ROW_W-1:0] ep_row,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [            5:0] ep_word,
+    input  wire [`BMX_ACC_AW-1:0] ep_word,
     input  wire                   ep_fp,
     input  wire [`BMX_DATA_W-1:0] ep_data,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -28,21 +28,21 @@ module bmx_epi (
     input  wire                   ep_last,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input  wire                   seg_valid,
-    output wire                   seg_ready,
-    input  wire [ `BMX_JOB_W-1:0] seg_job,
-    input  wire [`BMX_ADDR_W-1:0] seg_addr,
-    input  wire [           12:0] seg_bytes,
+    input  wire                    seg_valid,
+    output wire                    seg_ready,
+    input  wire [  `BMX_JOB_W-1:0] seg_job,
+    input  wire [ `BMX_ADDR_W-1:0] seg_addr,
+    input  wire [`BMX_BYTES_W-1:0] seg_bytes,
     /* verilator lint_off UNUSEDSIGNAL */
     // contexts are chosen by row parity
-    input  wire [            4:0] seg_row,
+    input  wire [  `BMX_ROW_W-1:0] seg_row,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                   seg_last,
-    input  wire                   seg_vector,
+    input  wire                    seg_last,
+    input  wire                    seg_vector,
 
-    output wire       cin_free_valid,
-    output wire [6:0] cin_free_words,
-    output wire       vec_idle,
+    output wire                        cin_free_valid,
+    output wire [`BMX_ROW_BEATS_W-1:0] cin_free_words,
+    output wire                        vec_idle,
 
     input wire                        rw_valid,
     input wire [     `BMX_DEST_W-1:0] rw_dest,
@@ -52,16 +52,16 @@ module bmx_epi (
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [     `BMX_DATA_W-1:0] rw_data,
 
-    output wire                   wq_valid,
-    input  wire                   wq_ready,
-    output wire [`BMX_ADDR_W-1:0] wq_addr,
-    output wire [            3:0] wq_len,
-    output wire [ `BMX_JOB_W-1:0] wq_job,
-    output wire                   wd_valid,
-    input  wire                   wd_ready,
-    output wire [`BMX_DATA_W-1:0] wd_data,
-    output wire [`BMX_STRB_W-1:0] wd_strb,
-    output wire                   wd_last,
+    output wire                        wq_valid,
+    input  wire                        wq_ready,
+    output wire [     `BMX_ADDR_W-1:0] wq_addr,
+    output wire [`BMX_BURST_LEN_W-1:0] wq_len,
+    output wire [      `BMX_JOB_W-1:0] wq_job,
+    output wire                        wq_drop,
+    output wire                        wd_valid,
+    input  wire                        wd_ready,
+    output wire [     `BMX_DATA_W-1:0] wd_data,
+    output wire [     `BMX_STRB_W-1:0] wd_strb,
 
     output wire                  st_done,
     output wire [`BMX_JOB_W-1:0] st_done_job,
@@ -78,7 +78,12 @@ module bmx_epi (
   localparam LANES = DATA_W / ACC_W;
   localparam SEG_W = JOB_W + ADDR_W + 13 + 1 + 1 + 1;
   localparam WORD_IN_W = JOB_W + 1 + 6 + 1 + DATA_W;
-  localparam CONVERT_LAT = 25;
+  localparam LAT_W = 5;
+  localparam [LAT_W-1:0] LAT_STEPS = 5'd23;
+  localparam [LAT_W-1:0] LAT_CONVERT = 5'd5;
+  localparam [LAT_W-1:0] LAT_DIRECT = 5'd2;
+  localparam CONVERT_AT = LAT_STEPS - LAT_CONVERT;
+  localparam DIRECT_AT = LAT_STEPS - LAT_DIRECT;
   localparam RING_AW = 8;
   localparam RING_WORDS = 256;
   localparam VEC_AW = 6;
@@ -198,7 +203,7 @@ module bmx_epi (
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire row_room;
-  wire [7:0] row_start;
+  wire [`BMX_STAGE_AW-1:0] row_start;
   wire pre_poisoned = poison[pre_job_reg];
   reg ctx_active_reg[0:1];
   reg [ROW_WORDS_W:0] vector_count_reg;
@@ -287,21 +292,23 @@ module bmx_epi (
   end
 
   // row contexts, one per row parity
-  reg  [      JOB_W-1:0] ctx_job_reg       [0:1];
-  reg  [            4:0] ctx_offset_reg    [0:1];
-  reg  [            1:0] ctx_size_reg      [0:1];
-  reg  [            5:0] ctx_need_reg      [0:1];
-  reg  [            5:0] ctx_drain_reg     [0:1];
-  reg  [            2:0] ctx_lanes_reg     [0:1];
-  reg  [            7:0] ctx_start_reg     [0:1];
-  reg                    ctx_c_in_reg      [0:1];
-  reg  [    RING_AW-1:0] ctx_ring_reg      [0:1];
-  reg  [ROW_WORDS_W-1:0] ctx_ring_words_reg[0:1];
+  reg  [             JOB_W-1:0] ctx_job_reg       [0:1];
+  reg  [`BMX_BEAT_OFFSET_W-1:0] ctx_offset_reg    [0:1];
+  reg  [                   1:0] ctx_size_reg      [0:1];
+  reg  [                   5:0] ctx_need_reg      [0:1];
+  reg  [                   5:0] ctx_drain_reg     [0:1];
+  reg  [                   2:0] ctx_lanes_reg     [0:1];
+  reg  [                   7:0] ctx_start_reg     [0:1];
+  reg                           ctx_c_in_reg      [0:1];
+  reg                           ctx_steps_reg     [0:1];
+  reg                           ctx_to_fp_reg     [0:1];
+  reg  [           RING_AW-1:0] ctx_ring_reg      [0:1];
+  reg  [       ROW_WORDS_W-1:0] ctx_ring_words_reg[0:1];
 
   // accumulator words
-  wire                   word_valid;
-  wire                   word_pop;
-  wire [  WORD_IN_W-1:0] word_head;
+  wire                          word_valid;
+  wire                          word_pop;
+  wire [         WORD_IN_W-1:0] word_head;
 
   bmx_fifo #(
       .WIDTH(WORD_IN_W),
@@ -365,9 +372,36 @@ module bmx_epi (
   wire wh_c_use = ctx_c_in_reg[wh_ctx] && wh_needed;
   wire wh_c_ready = !wh_c_use || ring_valid_reg[wh_ring];
 
+  // conversion latency by job: words that need no scale, bias or c input skip
+  // those steps, and integer words that stay integers skip the fp32
+  // conversion too. A word waits until it would leave after every word ahead
+  // of it, so words leave in order and one per cycle.
+  wire wh_steps = ctx_steps_reg[wh_ctx];
+  wire wh_direct = !wh_steps && !wh_fp && !ctx_to_fp_reg[wh_ctx];
+  wire [LAT_W-1:0] wh_latency = wh_steps ? LAT_STEPS : wh_direct ? LAT_DIRECT : LAT_CONVERT;
+  reg [LAT_W-1:0] lat_left_reg;
+  wire wh_in_order = (wh_latency > lat_left_reg);
+
   wire wh_poisoned = poison[wh_job];
-  assign word_pop = word_valid && (wh_poisoned || (ctx_active_reg[wh_ctx] && wh_c_ready));
-  wire word_use = word_valid && !wh_poisoned && ctx_active_reg[wh_ctx] && wh_c_ready;
+  assign word_pop = word_valid && (wh_poisoned || (ctx_active_reg[wh_ctx] && wh_c_ready &&
+      wh_in_order));
+  wire word_use = word_valid && !wh_poisoned && ctx_active_reg[wh_ctx] && wh_c_ready && wh_in_order;
+  wire word_enter = word_use && wh_needed;
+
+  // a direct word meets the output stages in its own cycle, so their input
+  // is switched from the order check alone, which leaves no other word there;
+  // the full entry condition would add the ring lookup to that path
+  wire direct_path = word_valid && wh_direct && (lat_left_reg < LAT_DIRECT);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      lat_left_reg <= {LAT_W{1'b0}};
+    end else if (word_enter) begin
+      lat_left_reg <= wh_latency - 1'b1;
+    end else if (lat_left_reg != {LAT_W{1'b0}}) begin
+      lat_left_reg <= lat_left_reg - 1'b1;
+    end
+  end
 
   wire ring_write = rw_valid && (rw_dest == `BMX_DEST_C_IN);
   wire ring_clear = word_use && wh_c_use && (wh_ring_done || wh_final);
@@ -399,9 +433,8 @@ module bmx_epi (
   wire [4:0] wh_offset = ctx_offset_reg[wh_ctx] + wh_word_offset;
   wire [LANES-1:0] wh_lanes = wh_final ? ((8'd2 << ctx_lanes_reg[wh_ctx]) - 8'd1) : {LANES{1'b1}};
 
-  integer c;
-
-  always @(posedge clk) begin
+  always @(posedge clk) begin : ctx_active_update
+    integer c;
     if (!rst_n || flush) begin
       for (c = 0; c < 2; c = c + 1) begin
         ctx_active_reg[c] <= 1'b0;
@@ -419,6 +452,9 @@ module bmx_epi (
     end
   end
 
+  // the latency class of a row's words, fixed when the row starts
+  wire pre_steps = scale_en_reg[pre_job_reg] || bias_en_reg[pre_job_reg] || c_in_reg[pre_job_reg];
+
   always @(posedge clk) begin
     if (pre_go) begin
       ctx_job_reg[pre_ctx_reg]    <= pre_job_reg;
@@ -429,6 +465,8 @@ module bmx_epi (
       ctx_lanes_reg[pre_ctx_reg]  <= pre_lanes_reg;
       ctx_start_reg[pre_ctx_reg]  <= row_start;
       ctx_c_in_reg[pre_ctx_reg]   <= pre_c_in_reg;
+      ctx_steps_reg[pre_ctx_reg]  <= pre_steps;
+      ctx_to_fp_reg[pre_ctx_reg]  <= to_fp_reg[pre_job_reg];
       ctx_ring_reg[pre_ctx_reg]   <= ring_read_ptr_reg;
       ctx_ring_words_reg[pre_ctx_reg] <= pre_ring_words_reg;
     end
@@ -448,9 +486,8 @@ module bmx_epi (
     wh_word
   };
 
-  integer t;
-
-  always @(posedge clk) begin
+  always @(posedge clk) begin : step_update
+    integer t;
     if (!rst_n || flush) begin
       for (t = 0; t < RING_READ + 2; t = t + 1) begin
         step_reg[t] <= {STEP_W{1'b0}};
@@ -567,27 +604,30 @@ module bmx_epi (
       );
 
       bmx_epi_convert u_convert (
-          .clk        (clk),
-          .in_value   (wh_data[ACC_W*l+:ACC_W]),
-          .in_fp      (wh_fp),
-          .in_to_fp   (to_fp_reg[wh_job]),
-          .in_out_fmt (out_fmt_reg[wh_job]),
-          .in_relu    (relu_reg[wh_job]),
-          .in_scale_en(scale_en_reg[wh_job]),
-          .in_bias_en (bias_en_reg[wh_job]),
-          .in_c_en    (c_in_reg[wh_job]),
-          .scale      (scale_data[ACC_W*l+:ACC_W]),
-          .bias       (bias_data[ACC_W*l+:ACC_W]),
-          .c_value    (c_value),
-          .out_value  (lane_out[ACC_W*l+:ACC_W])
+          .clk          (clk),
+          .in_value     (wh_data[ACC_W*l+:ACC_W]),
+          .in_fp        (wh_fp),
+          .in_to_fp     (to_fp_reg[wh_job]),
+          .in_out_fmt   (out_fmt_reg[wh_job]),
+          .in_relu      (relu_reg[wh_job]),
+          .in_scale_en  (scale_en_reg[wh_job]),
+          .in_bias_en   (bias_en_reg[wh_job]),
+          .in_c_en      (c_in_reg[wh_job]),
+          .in_skip_steps(word_enter && !wh_steps),
+          .in_skip_fp   (direct_path),
+          .scale        (scale_data[ACC_W*l+:ACC_W]),
+          .bias         (bias_data[ACC_W*l+:ACC_W]),
+          .c_value      (c_value),
+          .out_value    (lane_out[ACC_W*l+:ACC_W])
       );
     end
   endgenerate
 
-  // word bookkeeping alongside the lanes
-  reg [META_W-1:0] meta_reg[0:CONVERT_LAT-1];
+  // word bookkeeping alongside the lanes, entered where the word's latency
+  // leaves it
+  reg [META_W-1:0] meta_reg[0:LAT_STEPS-1];
   wire [META_W-1:0] meta_in = {
-    word_use && wh_needed,
+    word_enter,
     wh_ctx,
     wh_first,
     wh_final,
@@ -597,17 +637,24 @@ module bmx_epi (
     wh_job,
     ctx_start_reg[wh_ctx]
   };
-  integer k;
+  wire [META_W-2:0] meta_fields = meta_in[META_W-2:0];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : meta_update
+    integer k;
     if (!rst_n || flush) begin
-      for (k = 0; k < CONVERT_LAT; k = k + 1) begin
+      for (k = 0; k < LAT_STEPS; k = k + 1) begin
         meta_reg[k] <= {META_W{1'b0}};
       end
     end else begin
-      meta_reg[0] <= meta_in;
-      for (k = 1; k < CONVERT_LAT; k = k + 1) begin
+      meta_reg[0] <= {word_enter && wh_steps, meta_fields};
+      for (k = 1; k < LAT_STEPS; k = k + 1) begin
         meta_reg[k] <= meta_reg[k-1];
+      end
+      if (word_enter && !wh_steps && !wh_direct) begin
+        meta_reg[CONVERT_AT] <= meta_in;
+      end
+      if (word_enter && wh_direct) begin
+        meta_reg[DIRECT_AT] <= meta_in;
       end
     end
   end
@@ -623,14 +670,14 @@ module bmx_epi (
   wire [      7:0] cv_start;
 
   assign {cv_valid, cv_ctx, cv_first, cv_final, cv_lanes, cv_offset, cv_size, cv_job,
-          cv_start} = meta_reg[CONVERT_LAT-1];
+          cv_start} = meta_reg[LAT_STEPS-1];
 
   // byte packing and alignment to the beat grid
   reg [DATA_W-1:0] cv_bytes;
   reg [STRB_W-1:0] cv_mask;
-  integer e;
 
-  always @(*) begin
+  always @(*) begin : cv_bytes_logic
+    integer e;
     cv_bytes = {DATA_W{1'b0}};
     cv_mask  = {STRB_W{1'b0}};
     for (e = 0; e < LANES; e = e + 1) begin
@@ -695,9 +742,9 @@ module bmx_epi (
   wire [STRB_W-1:0] pk_low_mask = pk_mask_reg[STRB_W-1:0];
   wire [STRB_W-1:0] pk_high_mask = pk_mask_reg[2*STRB_W-1:STRB_W];
   reg [DATA_W-1:0] pk_merged;
-  integer n;
 
-  always @(*) begin
+  always @(*) begin : pk_merged_logic
+    integer n;
     for (n = 0; n < STRB_W; n = n + 1) begin
       pk_merged[8*n+:8] = pk_low_mask[n] ? pk_window_reg[8*n+:8] : pk_base_data[8*n+:8];
     end
@@ -725,7 +772,7 @@ module bmx_epi (
   wire burst_idle;
   /* verilator lint_off UNUSEDSIGNAL */
   // free space is observed by the bound checker
-  wire [8:0] free_beats;
+  wire [`BMX_STAGE_AW:0] free_beats;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bmx_epi_burst u_burst (
@@ -754,11 +801,11 @@ module bmx_epi (
       .wq_addr    (wq_addr),
       .wq_len     (wq_len),
       .wq_job     (wq_job),
+      .wq_drop    (wq_drop),
       .wd_valid   (wd_valid),
       .wd_ready   (wd_ready),
       .wd_data    (wd_data),
       .wd_strb    (wd_strb),
-      .wd_last    (wd_last),
       .st_done    (st_done),
       .st_done_job(st_done_job),
       .burst_idle (burst_idle)
@@ -766,9 +813,10 @@ module bmx_epi (
 
   reg pipe_busy;
 
-  always @(*) begin
+  always @(*) begin : pipe_busy_logic
+    integer k;
     pipe_busy = pk_valid_reg;
-    for (k = 0; k < CONVERT_LAT; k = k + 1) begin
+    for (k = 0; k < LAT_STEPS; k = k + 1) begin
       pipe_busy = pipe_busy || meta_reg[k][META_W-1];
     end
   end

@@ -10,13 +10,13 @@ module bmx_racc_drain #(
     input wire                 frame_odd,
 
     // commands
-    input  wire                   dr_valid,
-    output wire                   dr_ready,
-    input  wire [ `BMX_JOB_W-1:0] dr_job,
-    input  wire [`BMX_SLOT_W-1:0] dr_slot0,
-    input  wire [            4:0] dr_bn,
-    input  wire [            5:0] dr_mv,
-    output wire                   dr_done,
+    input  wire                    dr_valid,
+    output wire                    dr_ready,
+    input  wire [  `BMX_JOB_W-1:0] dr_job,
+    input  wire [ `BMX_SLOT_W-1:0] dr_slot0,
+    input  wire [`BMX_BLOCK_W-1:0] dr_bn,
+    input  wire [`BMX_VALID_W-1:0] dr_mv,
+    output wire                    dr_done,
 
     // row units
     input  wire [      `BMX_SLOTS-1:0] slot_fp,
@@ -31,8 +31,8 @@ module bmx_racc_drain #(
     output wire                   ep_valid,
     input  wire                   ep_ready,
     output wire [ `BMX_JOB_W-1:0] ep_job,
-    output wire [            4:0] ep_row,
-    output wire [            5:0] ep_word,
+    output wire [ `BMX_ROW_W-1:0] ep_row,
+    output wire [`BMX_ACC_AW-1:0] ep_word,
     output wire                   ep_fp,
     output wire [`BMX_DATA_W-1:0] ep_data,
     output wire                   ep_last,
@@ -44,13 +44,13 @@ module bmx_racc_drain #(
   localparam SLOT_W = `BMX_SLOT_W;
   localparam SLOTS = `BMX_SLOTS;
   localparam DATA_W = `BMX_DATA_W;
-  localparam ROW_W = 5;
+  localparam ROW_W = `BMX_ROW_W;
   localparam ROW_SPAN = 32;
   localparam [ROW_W:0] ROW_LIMIT = ROWS;
   localparam PAIR_W = ROW_W - 1;
-  localparam BN_W = 5;
-  localparam MV_W = 6;
-  localparam WORD_W = 6;
+  localparam BN_W = `BMX_BLOCK_W;
+  localparam MV_W = `BMX_VALID_W;
+  localparam WORD_W = `BMX_ACC_AW;
   localparam COUNT_W = 7;
   localparam CMD_W = JOB_W + SLOT_W + BN_W + MV_W;
   localparam OUT_DEPTH = 4;
@@ -82,33 +82,33 @@ module bmx_racc_drain #(
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  wire    [   JOB_W-1:0] cmd_job = cmd_data[CMD_W-1-:JOB_W];
-  wire    [  SLOT_W-1:0] cmd_slot0 = cmd_data[MV_W+BN_W+:SLOT_W];
-  wire    [    BN_W-1:0] cmd_bn = cmd_data[MV_W+:BN_W];
-  wire    [    MV_W-1:0] cmd_mv = cmd_data[MV_W-1:0];
+  wire [   JOB_W-1:0] cmd_job = cmd_data[CMD_W-1-:JOB_W];
+  wire [  SLOT_W-1:0] cmd_slot0 = cmd_data[MV_W+BN_W+:SLOT_W];
+  wire [    BN_W-1:0] cmd_bn = cmd_data[MV_W+:BN_W];
+  wire [    MV_W-1:0] cmd_mv = cmd_data[MV_W-1:0];
 
   // slots of the command, bn consecutive from slot0, modulo 16
-  wire    [ 2*SLOTS-1:0] span = {{SLOTS{1'b0}}, ~({SLOTS{1'b1}} << cmd_bn)} << cmd_slot0;
-  wire    [   SLOTS-1:0] cmd_mask = span[SLOTS-1:0] | span[2*SLOTS-1:SLOTS];
+  wire [ 2*SLOTS-1:0] span = {{SLOTS{1'b0}}, ~({SLOTS{1'b1}} << cmd_bn)} << cmd_slot0;
+  wire [   SLOTS-1:0] cmd_mask = span[SLOTS-1:0] | span[2*SLOTS-1:SLOTS];
 
   // active command
-  reg                    act_valid_reg;
-  reg                    act_settled_reg;
-  reg     [   JOB_W-1:0] act_job_reg;
-  reg     [  SLOT_W-1:0] act_slot0_reg;
-  reg     [ COUNT_W-1:0] act_words_reg;
-  reg     [    MV_W-1:0] act_mv_reg;
-  reg     [   SLOTS-1:0] act_mask_reg;
-  reg     [  PAIR_W-1:0] pair_reg;
-  reg     [ COUNT_W-1:0] even_count_reg;
-  reg     [ COUNT_W-1:0] odd_count_reg;
+  reg                 act_valid_reg;
+  reg                 act_settled_reg;
+  reg  [   JOB_W-1:0] act_job_reg;
+  reg  [  SLOT_W-1:0] act_slot0_reg;
+  reg  [ COUNT_W-1:0] act_words_reg;
+  reg  [    MV_W-1:0] act_mv_reg;
+  reg  [   SLOTS-1:0] act_mask_reg;
+  reg  [  PAIR_W-1:0] pair_reg;
+  reg  [ COUNT_W-1:0] even_count_reg;
+  reg  [ COUNT_W-1:0] odd_count_reg;
 
   // rows whose unit has written the last value of every slot of the command
-  reg     [ROW_SPAN-1:0] row_ready_reg;
-  reg     [ROW_SPAN-1:0] row_ready_next;
-  integer                r;
+  reg  [ROW_SPAN-1:0] row_ready_reg;
+  reg  [ROW_SPAN-1:0] row_ready_next;
 
-  always @(*) begin
+  always @(*) begin : row_ready_logic
+    integer r;
     row_ready_next = {ROW_SPAN{1'b0}};
     for (r = 0; r < ROWS; r = r + 1) begin
       row_ready_next[r] = &(unit_final[SLOTS*r+:SLOTS] | ~act_mask_reg);
@@ -278,21 +278,81 @@ module bmx_racc_drain #(
     read_last_reg <= req_last_reg;
   end
 
-  // macro data of the unit read in the previous cycle
-  reg     [DATA_W-1:0] read_data;
-  integer              sel;
+  // macro data of the unit read in the previous cycle, gathered in two
+  // stages to keep the macro outputs off the long mux: eight units into a
+  // group register, then one group into the output queue
+  localparam GROUP_ROWS = 8;
+  localparam GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
 
-  always @(*) begin
-    read_data = {DATA_W{1'b0}};
-    for (sel = 0; sel < ROWS; sel = sel + 1) begin
-      read_data = read_data | (unit_rd_data[DATA_W*sel+:DATA_W] & {DATA_W{read_sel_reg[sel]}});
+  reg [GROUPS*DATA_W-1:0] group_data_reg;
+  reg                     gather_valid_reg;
+  reg [        JOB_W-1:0] gather_job_reg;
+  reg [        ROW_W-1:0] gather_row_reg;
+  reg [       WORD_W-1:0] gather_word_reg;
+  reg                     gather_fp_reg;
+  reg                     gather_last_reg;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg [DATA_W-1:0] group_data;
+
+      always @(*) begin : group_data_logic
+        integer sel;
+        group_data = {DATA_W{1'b0}};
+        for (sel = 0; sel < GROUP_ROWS; sel = sel + 1) begin
+          if (group * GROUP_ROWS + sel < ROWS) begin
+            group_data = group_data | (unit_rd_data[DATA_W*(group*GROUP_ROWS+sel)+:DATA_W] &
+                {DATA_W{read_sel_reg[group*GROUP_ROWS+sel]}});
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        group_data_reg[DATA_W*group+:DATA_W] <= group_data;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      gather_valid_reg <= 1'b0;
+    end else begin
+      gather_valid_reg <= read_valid_reg;
     end
   end
 
-  // output queue, with room reserved for every read in flight
+  always @(posedge clk) begin
+    gather_job_reg  <= read_job_reg;
+    gather_row_reg  <= read_row_reg;
+    gather_word_reg <= read_word_reg;
+    gather_fp_reg   <= read_fp_reg;
+    gather_last_reg <= read_last_reg;
+  end
+
+  reg [DATA_W-1:0] read_data;
+
+  always @(*) begin : read_data_logic
+    integer sel;
+    read_data = {DATA_W{1'b0}};
+    for (sel = 0; sel < GROUPS; sel = sel + 1) begin
+      read_data = read_data | group_data_reg[DATA_W*sel+:DATA_W];
+    end
+  end
+
+  // output queue, with room reserved for every read in flight. A word that
+  // finds the queue empty and the epilogue ready passes in the same cycle, so
+  // the group register costs no cycle.
   wire             out_valid;
   wire [OUT_W-1:0] out_data;
   wire             out_pop = out_valid && ep_ready;
+  wire [OUT_W-1:0] out_in;
+  wire             out_bypass = !out_valid && gather_valid_reg && ep_ready;
+  wire             out_push = gather_valid_reg && !out_bypass;
+
+  assign out_in = {
+    gather_job_reg, gather_row_reg, gather_word_reg, gather_fp_reg, gather_last_reg, read_data
+  };
 
   bmx_fifo #(
       .WIDTH(OUT_W),
@@ -302,12 +362,12 @@ module bmx_racc_drain #(
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (flush),
-      .s_valid(read_valid_reg),
+      .s_valid(out_push),
       /* verilator lint_off PINCONNECTEMPTY */
       // room is reserved by the outstanding count
       .s_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .s_data ({read_job_reg, read_row_reg, read_word_reg, read_fp_reg, read_last_reg, read_data}),
+      .s_data (out_in),
       .m_valid(out_valid),
       .m_ready(ep_ready),
       .m_data (out_data),
@@ -321,12 +381,13 @@ module bmx_racc_drain #(
     if (!rst_n || flush) begin
       outstanding_reg <= {(OUT_PTR_W + 1) {1'b0}};
     end else begin
-      outstanding_reg <= outstanding_reg + {{OUT_PTR_W{1'b0}}, issue} - {{OUT_PTR_W{1'b0}}, out_pop};
+      outstanding_reg <= outstanding_reg + {{OUT_PTR_W{1'b0}}, issue} -
+          {{OUT_PTR_W{1'b0}}, out_pop || out_bypass};
     end
   end
 
-  assign ep_valid = out_valid;
-  assign {ep_job, ep_row, ep_word, ep_fp, ep_last, ep_data} = out_data;
+  assign ep_valid = out_valid || gather_valid_reg;
+  assign {ep_job, ep_row, ep_word, ep_fp, ep_last, ep_data} = out_valid ? out_data : out_in;
 
   assign idle = !act_valid_reg && !cmd_valid && (outstanding_reg == {(OUT_PTR_W + 1) {1'b0}});
 

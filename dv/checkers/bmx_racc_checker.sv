@@ -1,24 +1,24 @@
 `include "bmx_defs.vh"
 
 module bmx_row_acc_checker (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire                   flush,
-    input wire [            2:0] frame_phase,
-    input wire                   conv_valid,
-    input wire [            2:0] conv_delay,
-    input wire                   al_valid,
-    input wire [            2:0] al_lane,
-    input wire                   mid_valid,
-    input wire [            2:0] mid_lane,
-    input wire                   rmw_read,
-    input wire                   rmw_write,
-    input wire                   write_pending,
-    input wire [`BMX_ACC_AW-1:0] rmw_read_addr,
-    input wire [`BMX_ACC_AW-1:0] write_addr,
-    input wire                   drain_read,
-    input wire [`BMX_ACC_AW-1:0] drain_addr,
-    input wire [ `BMX_SLOTS-1:0] slot_final
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    flush,
+    input wire [`BMX_PHASE_W-1:0] frame_phase,
+    input wire                    conv_valid,
+    input wire [             2:0] conv_delay,
+    input wire                    al_valid,
+    input wire [             2:0] al_lane,
+    input wire                    mid_valid,
+    input wire [             2:0] mid_lane,
+    input wire                    rmw_read,
+    input wire                    rmw_write,
+    input wire                    write_pending,
+    input wire [ `BMX_ACC_AW-1:0] rmw_read_addr,
+    input wire [ `BMX_ACC_AW-1:0] write_addr,
+    input wire                    drain_read,
+    input wire [ `BMX_ACC_AW-1:0] drain_addr,
+    input wire [  `BMX_SLOTS-1:0] slot_final
 );
 
   localparam [2:0] READ_PHASE = 3'd6;
@@ -97,29 +97,29 @@ endmodule
 module bmx_racc_checker #(
     parameter ROWS = 32
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire                   flush,
-    input wire [       ROWS-1:0] row_valid,
-    input wire                   grp_valid,
-    input wire                   dr_valid,
-    input wire                   dr_ready,
-    input wire [ `BMX_JOB_W-1:0] dr_job,
-    input wire [`BMX_SLOT_W-1:0] dr_slot0,
-    input wire [            4:0] dr_bn,
-    input wire [            5:0] dr_mv,
-    input wire                   dr_done,
-    input wire                   ep_valid,
-    input wire                   ep_ready,
-    input wire [ `BMX_JOB_W-1:0] ep_job,
-    input wire [            4:0] ep_row,
-    input wire [            5:0] ep_word,
-    input wire                   ep_fp,
-    input wire [`BMX_DATA_W-1:0] ep_data,
-    input wire                   ep_last,
-    input wire                   out_push,
-    input wire                   out_room,
-    input wire                   racc_idle
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    flush,
+    input wire [        ROWS-1:0] row_valid,
+    input wire                    grp_valid,
+    input wire                    dr_valid,
+    input wire                    dr_ready,
+    input wire [  `BMX_JOB_W-1:0] dr_job,
+    input wire [ `BMX_SLOT_W-1:0] dr_slot0,
+    input wire [`BMX_BLOCK_W-1:0] dr_bn,
+    input wire [`BMX_VALID_W-1:0] dr_mv,
+    input wire                    dr_done,
+    input wire                    ep_valid,
+    input wire                    ep_ready,
+    input wire [  `BMX_JOB_W-1:0] ep_job,
+    input wire [  `BMX_ROW_W-1:0] ep_row,
+    input wire [ `BMX_ACC_AW-1:0] ep_word,
+    input wire                    ep_fp,
+    input wire [ `BMX_DATA_W-1:0] ep_data,
+    input wire                    ep_last,
+    input wire                    out_push,
+    input wire                    out_room,
+    input wire                    racc_idle
 );
 
   localparam LAT = `BMX_ARRAY_LAT;
@@ -272,7 +272,7 @@ bind bmx_racc bmx_racc_checker #(
     .ep_fp    (ep_fp),
     .ep_data  (ep_data),
     .ep_last  (ep_last),
-    .out_push (u_drain.read_valid_reg),
+    .out_push (u_drain.out_push),
     .out_room (u_drain.u_out_fifo.s_ready),
     .racc_idle(racc_idle)
 );

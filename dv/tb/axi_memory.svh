@@ -22,6 +22,7 @@ class axi_memory;
   bit reorder = 1;
   bit interleave = 1;
   bit check_wvalid_gaps = 1;
+  bit hold_awready = 0;
 
   // error injection
   typedef struct {
@@ -42,6 +43,14 @@ class axi_memory;
     bit used;
   } delay_range_t;
   delay_range_t delay_ranges[$];
+
+  // extra read latency by address, on every burst that touches the range
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;
+    int cycles;
+  } slow_range_t;
+  slow_range_t slow_ranges[$];
 
   // transaction logs
   typedef struct {
@@ -170,6 +179,20 @@ class axi_memory;
     return 0;
   endfunction
 
+  function void add_slow(longint unsigned low, longint unsigned high, int cycles);
+    slow_range_t range;
+    range.low = low;
+    range.high = high;
+    range.cycles = cycles;
+    slow_ranges.push_back(range);
+  endfunction
+
+  function int slow_delay(longint unsigned low, longint unsigned high);
+    foreach (slow_ranges[i])
+    if (low <= slow_ranges[i].high && high >= slow_ranges[i].low) return slow_ranges[i].cycles;
+    return 0;
+  endfunction
+
   function void clear_errors();
     error_ranges.delete();
   endfunction
@@ -295,7 +318,8 @@ class axi_memory;
       burst.sent = 0;
       burst.ready_cycle = sys.cycle + read_latency +
           (read_jitter > 0 ? $urandom_range(read_jitter) : 0) +
-          extra_delay(vif.araddr, vif.araddr + 32 * (vif.arlen + 1) - 1, 0);
+          extra_delay(vif.araddr, vif.araddr + 32 * (vif.arlen + 1) - 1, 0) +
+          slow_delay(vif.araddr, vif.araddr + 32 * (vif.arlen + 1) - 1);
       if (read_queue[vif.arid].size() > 0 &&
           burst.ready_cycle < read_queue[vif.arid][$].ready_cycle)
         burst.ready_cycle = read_queue[vif.arid][$].ready_cycle;
@@ -449,7 +473,7 @@ class axi_memory;
 
   function void drive();
     vif.arready <= !chance(arready_stall_percent);
-    vif.awready <= !chance(awready_stall_percent);
+    vif.awready <= !hold_awready && !chance(awready_stall_percent);
     vif.wready  <= !chance(wready_stall_percent);
 
     // read data, one beat of any ready ID per cycle
