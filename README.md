@@ -154,19 +154,15 @@ otherwise, counted from the RING_TAIL write.
   about two thirds of peak in the sequencer's own testbench.
 - The descriptor prefetch holds four descriptors besides the four jobs
   inside, so up to eight entries past RING_HEAD can be read.
-- A job with column scale or bias that spans more than one block stops on
-  the address generators' assertion `a_vector_before_rows`
-  (`case_vector_blocks`: INT8, M = N = 160, K = 32, bias, FP32 output).
-- A job with C input followed in the same doorbell by a job with column
-  scale whose N is not a multiple of 64 stops on the AXI master's assertion
-  `a_rq_stable` with 200-cycle reads (`case_c_input_then_scale`).
+- The random tests reach the same two assertions, reduced to
+  `case_vector_blocks` (INT8, M = N = 160, K = 32, bias, FP32 output) and
+  `case_c_input_then_scale` (a C input job, then a column scale job with
+  N = 63, 200-cycle reads).
 - An error response on a completion record with eight jobs queued behind
   it stops on the sequencer's assertion `a_job_hold`
-  (`case_record_error_deep`). Four jobs behind pass.
-- In all three cases, and in six failing random seeds run the same way,
-  the results, records and write counts still match the reference model
-  when the run is allowed to continue past the assertion
-  (`+verilator+error+limit+N`), so no corruption is seen at the ports.
+  (`case_record_error_deep`). Four jobs behind pass. Run past the
+  assertion, as are the three random cases and six failing random seeds,
+  every result, record and write count is correct.
 - Most seeds of the constrained-random tests hit one of the three faults
   above, so the regression carries only the seeds that pass and the
   known-issues list carries failing seeds of every random test, including
