@@ -160,9 +160,9 @@ otherwise, counted from the RING_TAIL write.
   N = 63, 200-cycle reads).
 - An error response on a completion record with eight jobs queued behind
   it stops on the sequencer's assertion `a_job_hold`
-  (`case_record_error_deep`). Four jobs behind pass. Run past the
-  assertion, as are the three random cases and six failing random seeds,
-  every result, record and write count is correct.
+  (`case_record_error_deep`). Four jobs behind pass. When the run
+  continues past the assertion, this case, the two cases above and six
+  failing random seeds give correct results, records and write counts.
 - Most seeds of the constrained-random tests hit one of the three faults
   above, so the regression carries only the seeds that pass and the
   known-issues list carries failing seeds of every random test, including
