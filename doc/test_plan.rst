@@ -502,8 +502,9 @@ Most seeds of the random tests stop on one of three faults of the design
 that the known-issues list names, each with a reduced case file
 (``case_vector_blocks``, ``case_c_input_then_scale``,
 ``case_record_error_deep``). The regression therefore runs the seeds
-that pass on the design as it stands, and the known-issues list runs
-failing seeds of every random test. Every seed of ``random_long`` and
+that pass on the design as it stands (chosen again after each change of
+the RTL), and the known-issues list runs failing seeds of every random
+test. Every seed of ``random_long`` and
 ``random_errors_long`` tried so far fails, so the long list has no random
 entry yet.
 
@@ -668,9 +669,12 @@ registers for each job and ring.
        ``scale_read_error``
 
 The tests named hold hits in their coverage files, read from one run of
-every regression entry with ``--coverage-user`` on the design as it
-stands, in which every bin was hit. The four long-list entries were not
-run for this, and the known-issues list is not counted.
+every regression entry with ``--coverage-user``, in which every bin was
+hit. That run was made before the clean-up of the RTL, with the random
+seeds of that time. The seeds now in the regression were chosen on the
+current RTL and have not yet been measured for coverage. The four
+long-list entries were not run for this, and the known-issues list is not
+counted.
 
 Readings of the specification
 -----------------------------

@@ -166,5 +166,6 @@ otherwise, counted from the RING_TAIL write.
 - Most seeds of the constrained-random tests hit one of the three faults
   above, so the regression carries only the seeds that pass and the
   known-issues list carries failing seeds of every random test, including
-  every seed of `random_errors`, `random_long` and `random_errors_long`
-  tried so far.
+  every seed of `random_long` and `random_errors_long` tried so far. The
+  seeds that passed before the clean-up of the RTL fail after it and are
+  kept in the known-issues list.
