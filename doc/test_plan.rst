@@ -498,10 +498,12 @@ share a 32-byte beat.
        E5M2 to E4M3 and INT32 output, both operands transposed, and a
        transposed A with a longer even stride
 
-Most seeds of the random tests stop on one of three faults of the design
+Most seeds of the random tests stop on one of two faults of the design
 that the known-issues list names, each with a reduced case file
-(``case_vector_blocks``, ``case_c_input_then_scale``,
-``case_record_error_deep``). The regression therefore runs the seeds
+(``case_vector_blocks``, ``case_c_input_then_scale``). A third,
+``case_record_error_deep`` (an error on a completion record with eight
+jobs queued behind it), failed before the clean-up of the RTL and passes
+now, so it runs in the regression. The regression therefore runs the seeds
 that pass on the design as it stands (chosen again after each change of
 the RTL), and the known-issues list runs failing seeds of every random
 test. Every seed of ``random_long`` and

@@ -158,12 +158,9 @@ otherwise, counted from the RING_TAIL write.
   `case_vector_blocks` (INT8, M = N = 160, K = 32, bias, FP32 output) and
   `case_c_input_then_scale` (a C input job, then a column scale job with
   N = 63, 200-cycle reads).
-- An error response on a completion record with eight jobs queued behind
-  it stops on the sequencer's assertion `a_job_hold`
-  (`case_record_error_deep`). Four jobs behind pass. When the run
-  continues past the assertion, this case, the two cases above and six
+- When the run continues past the assertion, the two cases above and six
   failing random seeds give correct results, records and write counts.
-- Most seeds of the constrained-random tests hit one of the three faults
+- Most seeds of the constrained-random tests hit one of the two faults
   above, so the regression carries only the seeds that pass and the
   known-issues list carries failing seeds of every random test, including
   every seed of `random_long` and `random_errors_long` tried so far. The
