@@ -1,5 +1,5 @@
-# Balsamroot-MXU build targets: lint, elab and test run in CI; model, synth
-# and pnr run outside it.
+# Balsamroot-MXU build targets: lint, elab, test, coverage and mutants run in
+# CI; model, synth and pnr run outside it.
 
 SHELL := /bin/bash
 BUILD ?= build
@@ -7,7 +7,7 @@ JOBS ?= 4
 INC := -Irtl/include
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test test-unit test-top test-perf mutants mutants-all model synth clean
+.PHONY: all lint elab test test-unit test-top test-perf coverage mutants model synth clean
 
 all: lint elab test
 
@@ -24,27 +24,30 @@ elab:
 
 test: test-unit test-top
 
+# every testbench is built with coverage counters, so make coverage reads
+# what make test left and reruns only what is missing
 test-unit:
-	dv/scripts/run_unit.sh $(BUILD)/unit $(JOBS)
+	COVERAGE=1 dv/scripts/run_unit.sh $(BUILD)/unit $(JOBS)
 
 # the known-issues list runs first and never fails the target; the
 # regression and the long tests must all pass
 test-top:
-	KNOWN=1 dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/known.list $(JOBS)
-	REUSE=1 dv/scripts/run_tests.sh $(BUILD)/tb <(cat dv/tests/cases/regress.list dv/tests/cases/long.list) $(JOBS)
+	COVERAGE=1 KNOWN=1 dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/known.list $(JOBS)
+	COVERAGE=1 REUSE=1 dv/scripts/run_tests.sh $(BUILD)/tb <(cat dv/tests/cases/regress.list dv/tests/cases/long.list) $(JOBS)
 
 test-perf:
 	REUSE=1 dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/perf.list $(JOBS)
 
-# mutant rows of the units whose share is complete: the array and the row
-# accumulate units (row 16 is waived as equivalent, see the mutants page)
-MUTANTS_CI := 4 6 8 9 17 18 19 20 21 22 23 24 25
+coverage:
+	ls $(BUILD)/unit/*/coverage.*.dat >/dev/null 2>&1 || COVERAGE=1 dv/scripts/run_unit.sh $(BUILD)/unit $(JOBS)
+	COVERAGE=1 REUSE=1 MISSING=1 dv/scripts/run_tests.sh $(BUILD)/tb <(cat dv/tests/cases/regress.list dv/tests/cases/long.list) $(JOBS)
+	set -o pipefail; python3 scripts/coverage_report.py $(BUILD)/unit $(BUILD)/tb | tee $(BUILD)/coverage.txt
+
+# MUTANT_JOBS mutants at once, each top-level build with two compile jobs
+MUTANT_JOBS ?= 4
 
 mutants:
-	python3 scripts/mutants.py run -j $(JOBS) --build $(BUILD)/mutants $(MUTANTS_CI)
-
-mutants-all:
-	python3 scripts/mutants.py run -j $(JOBS) --build $(BUILD)/mutants-all
+	python3 scripts/mutant_run.py -j $(MUTANT_JOBS) --build $(BUILD)/mutants
 
 model:
 	model/run.sh $(BUILD)/model

@@ -18,11 +18,16 @@ fi
 checkers=$(ls "$root"/dv/checkers/*.sv 2>/dev/null || true)
 tb="$root/dv/tb"
 
-# REUSE=1 runs an existing build; KNOWN=1 runs the known-issues list, whose
-# failures are reported but do not fail the run
+# COVERAGE=1 builds with line, branch and cover point counters, and every
+# test leaves its counts in its own folder
+coverage=${COVERAGE:+--coverage-line --coverage-user}
+
+# REUSE=1 runs an existing build, MISSING=1 skips the tests that passed with it
+# already; KNOWN=1 runs the known-issues list, whose failures are reported but
+# do not fail the run
 if [ -n "${REUSE:-}" ] && [ -x "$build/obj/Vtb_top" ]; then
   :
-elif ! verilator --binary --timing --assert -j "$jobs" --top-module tb_top \
+elif ! verilator --binary --timing --assert -j "$jobs" --top-module tb_top $coverage \
   --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
   -I"$root/rtl/include" -I"$tb" -Mdir "$build/obj" -o Vtb_top \
   "$tb/bmx_tb_pkg.sv" "$tb/bmx_axi_if.sv" "$tb/bmx_axil_if.sv" $rtl $checkers "$tb/tb_top.sv" \
@@ -31,6 +36,9 @@ elif ! verilator --binary --timing --assert -j "$jobs" --top-module tb_top \
   echo "build failed"
   echo "0 passed, 1 failed"
   exit 1
+else
+  # results of an earlier build are stale
+  rm -rf "$build"/*.[0-9]*
 fi
 
 passed=0
@@ -38,16 +46,22 @@ failed=0
 while read -r name seed _; do
   case "$name" in '' | '#'*) continue ;; esac
   run="$build/$name.$seed"
+  if [ -n "${MISSING:-}" ] && [ -f "$run/passed" ] && [ -f "$run/coverage.dat" ]; then
+    echo "PASS $name $seed (earlier run)"
+    passed=$((passed + 1))
+    continue
+  fi
   rm -rf "$run"
   mkdir -p "$run/dump"
   start=$(date +%s)
   status=FAIL
   if timeout "${TEST_TIMEOUT:-3600}" "$build/obj/Vtb_top" +TEST="$name" +SEED="$seed" \
-    +DUMP="$run/dump" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$run/log" 2>&1 &&
+    +DUMP="$run/dump" +verilator+coverage+file+"$run/coverage.dat" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$run/log" 2>&1 &&
     grep -q '^TEST PASSED' "$run/log" &&
     python3 "$root/dv/scripts/check_float64.py" "$run/dump" >>"$run/log" 2>&1; then
     status=PASS
     passed=$((passed + 1))
+    touch "$run/passed"
   else
     failed=$((failed + 1))
   fi

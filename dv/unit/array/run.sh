@@ -22,13 +22,14 @@ for test in $tests; do
     params="-GROWS=${test%x*} -GCOLS=${test#*x}"
     files="dv/unit/array/tb_bmx_array.sv dv/checkers/bmx_array_checker.sv $rtl"
   fi
-  verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --timing --assert -j 2 ${COVERAGE:+--coverage-line --coverage-user} -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique \
     -Irtl/include -Mdir "$build/$test" --top-module $top -o $top $params \
     dv/unit/array/bmx_array_model_pkg.sv $files \
     > "$build/$test.log" 2>&1 || { cat "$build/$test.log"; exit 1; }
   for seed in $seeds; do
-    out=$("$build/$test/$top" +verilator+rand+reset+2 +verilator+seed+"$seed" 2>&1) || true
+    out=$("$build/$test/$top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +verilator+coverage+file+"$build/$test/coverage.$seed.dat" 2>&1) || true
     echo "$out" | grep -v '^- ' || true
     echo "$out" | grep -q "^PASS" || status=1
   done

@@ -342,6 +342,7 @@ package bmx_axi_tb_pkg;
     int first_cycle_taken;
     int errors;
     int next_index;
+    int dq_passed;
 
     function new(virtual bmx_axi_unit_if vif, tb_cfg cfg);
       this.vif = vif;
@@ -355,6 +356,7 @@ package bmx_axi_tb_pkg;
       live.delete();
       rq_offer = null;
       dq_offer = null;
+      dq_passed = 0;
     endfunction
 
     function int key(int dest, int dest_addr);
@@ -608,6 +610,12 @@ package bmx_axi_tb_pkg;
       if (vif.rw_valid) check_word();
       if (vif.rdone_valid) check_done();
       if (!vif.m_axi_rready) doubles++;
+      // the two ports alternate, so a waiting descriptor read lets one run-queue request by
+      if (vif.rq_valid && vif.rq_ready && vif.dq_valid) begin
+        dq_passed++;
+        if (dq_passed > 1) fail("descriptor read passed over by a second run-queue request");
+      end
+      if (vif.dq_valid && vif.dq_ready) dq_passed = 0;
       if (vif.rq_valid && vif.rq_ready) begin
         if (vif.poison[rq_offer.job]) rq_offer.poisoned = 1;
         live.push_back(rq_offer);

@@ -7,7 +7,7 @@ seeds=${SEEDS:-"1 2 3"}
 tests=${*:-"random poison reset records perf4 perf8"}
 
 cd "$root"
-verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary --timing --assert -j 2 ${COVERAGE:+--coverage-line --coverage-user} -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
   -Irtl/include -Mdir "$build" --top-module bmx_axi_tb -o bmx_axi_tb \
   rtl/bmx_fifo.v rtl/bmx_ram_1r1w.v \
@@ -20,7 +20,8 @@ status=0
 for test in $tests; do
   for seed in $seeds; do
     out=$("$build/bmx_axi_tb" +test="$test" +seed="$seed" \
-      +verilator+rand+reset+2 +verilator+seed+"$seed" 2>&1) || true
+      +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +verilator+coverage+file+"$build/coverage.$test.$seed.dat" 2>&1) || true
     echo "$out" | grep -v '^- ' || true
     echo "$out" | grep -q "^PASS $test seed $seed" || status=1
   done

@@ -8,7 +8,7 @@ tests=${*:-"basic random edges stall poison reset"}
 
 cd "$root"
 mkdir -p "$build"
-verilator --binary --timing --assert -j 2 --unroll-count 8 -CFLAGS -O1 -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary --timing --assert -j 2 ${COVERAGE:+--coverage-line --coverage-user} --unroll-count 8 -CFLAGS -O1 -Wno-fatal -Wno-lint -Wno-style \
   -Irtl/include -Mdir "$build" --top-module tb_racc -o tb_racc \
   rtl/bmx_fifo.v rtl/bmx_ram_sp.v \
   rtl/bmx_racc_lzc.v rtl/bmx_racc_convert.v rtl/bmx_racc_fp_add.v \
@@ -20,7 +20,8 @@ verilator --binary --timing --assert -j 2 --unroll-count 8 -CFLAGS -O1 -Wno-fata
 status=0
 for test in $tests; do
   for seed in $seeds; do
-    out=$("$build/tb_racc" +test="$test" +seed="$seed" 2>&1) || true
+    out=$("$build/tb_racc" +test="$test" +seed="$seed" \
+      +verilator+coverage+file+"$build/coverage.$test.$seed.dat" 2>&1) || true
     echo "$out" | grep -v '^- ' || true
     echo "$out" | grep -q "^PASS $test seed $seed" || status=1
   done

@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+"""Apply each row of the mutant table to a copy of the design and run its test."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "tests", "cases", "mutants.tsv")
+LISTS = ["regress.list", "long.list"]
+BENCHES = {"axi": ["bmx_axi_tb"], "racc": ["tb_racc"], "array": ["tb_bmx_mac_cell", "tb_bmx_array"]}
+
+
+def read_table():
+    rows = []
+    with open(TABLE) as handle:
+        for line in handle:
+            fields = line.rstrip("\n").split("\t")
+            if line.startswith("#") or fields[0] in ("id", ""):
+                continue
+            rows.append(dict(zip(["id", "file", "line", "unit", "class", "operator", "old", "new", "test"], fields)))
+    return rows
+
+
+def squeeze(text):
+    """Line text without spaces, so that a reformatted line is still found."""
+    return re.sub(r"\s+", "", text)
+
+
+def apply_fault(path, row):
+    """Replace the row's line, found by its text when the line number has moved."""
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    old = squeeze(row["old"])
+    index = int(row["line"]) - 1
+    if index >= len(lines) or squeeze(lines[index]) != old:
+        matches = [at for at, text in enumerate(lines) if squeeze(text) == old]
+        if len(matches) != 1:
+            return "line gone"
+        index = matches[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return "" if index == int(row["line"]) - 1 else "at line %d" % (index + 1)
+
+
+def seeds():
+    found = {}
+    for name in LISTS:
+        with open(os.path.join(ROOT, "dv", "tests", "cases", name)) as handle:
+            for line in handle:
+                fields = line.split()
+                if fields and not fields[0].startswith("#"):
+                    found.setdefault(fields[0], fields[1])
+    return found
+
+
+def command(scratch, row, jobs):
+    """Shell command of the row's test and the executables that show it was built."""
+    words = row["test"].split()
+    if words[0] == "eqy":
+        top = words[1]
+        config = os.path.join(scratch, "mutant.eqy")
+        with open(config, "w") as handle:
+            for side, tree in (("gold", ROOT), ("gate", scratch)):
+                handle.write("[%s]\nread -sv -I%s/rtl/include %s/rtl/bmx_*.v\nprep -top %s\n\n" % (side, ROOT, tree, top))
+            handle.write("[strategy sat]\nuse sat\ndepth 5\n")
+        return "eqy -f -j 2 mutant.eqy -d eqy", ["eqy/PASS"]
+    if words[0].startswith("dv/unit/"):
+        unit = words[0].split("/")[2]
+        line = "BUILD=%s/obj sh %s/%s %s" % (scratch, scratch, words[0], " ".join(words[1:]))
+        return line, ["obj/" + name for name in BENCHES[unit]]
+    known = seeds()
+    with open(os.path.join(scratch, "cases.list"), "w") as handle:
+        handle.writelines("%s %s\n" % (name, known[name]) for name in words)
+    line = "TEST_TIMEOUT=3000 dv/scripts/run_tests.sh tb cases.list %d" % jobs
+    return line, ["tb/obj/Vtb_top"]
+
+
+def run_row(row, args):
+    scratch = os.path.join(args.build, row["id"])
+    shutil.rmtree(scratch, ignore_errors=True)
+    os.makedirs(scratch)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(scratch, folder))
+    note = apply_fault(os.path.join(scratch, "rtl", row["file"]), row)
+    if note == "line gone":
+        return "error", note
+    line, products = command(scratch, row, args.build_jobs)
+    environment = dict(os.environ, COVERAGE="", CCACHE_DIR=os.path.join(args.build, "ccache"), CCACHE_BASEDIR=args.build,
+                       CCACHE_NOHASHDIR="1")
+    if shutil.which("ccache"):
+        environment["OBJCACHE"] = "ccache"
+    # the top-level tests of a mutant run for seconds, so an unoptimized build is faster overall
+    environment["MAKEFLAGS"] = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+    with open(os.path.join(scratch, "run.log"), "w") as log:
+        log.write(line + "\n")
+        log.flush()
+        try:
+            status = subprocess.run(line, shell=True, cwd=scratch, stdout=log, stderr=subprocess.STDOUT,
+                                    env=environment, timeout=args.timeout).returncode
+        except subprocess.TimeoutExpired:
+            return "error", "time-out after %d s" % args.timeout
+    built = [item for item in products if os.path.exists(os.path.join(scratch, item))]
+    for folder in ("obj", "tb/obj"):
+        shutil.rmtree(os.path.join(scratch, folder), ignore_errors=True)
+    if row["test"].startswith("eqy"):
+        return ("equivalent" if status == 0 and built else "error"), note
+    if not built:
+        return "error", "build failed"
+    return ("killed" if status else "survived"), note
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("-j", "--jobs", type=int, default=4, help="mutants at once")
+    parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per top-level mutant")
+    parser.add_argument("--timeout", type=int, default=3600, help="limit per mutant, seconds")
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
+    rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
+
+    # top-level rows first, because their builds are the longest
+    rows.sort(key=lambda row: (row["test"].startswith(("dv/unit/", "eqy")), int(row["id"])))
+    start = time.time()
+    good = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_row, row, args): (row, time.time()) for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row, _ = futures[future]
+            outcome, note = future.result()
+            good += outcome in ("killed", "equivalent")
+            print("%-3s %-5s %-24s %-10s %s %s" % (row["id"], row["unit"], row["file"] + ":" + row["line"], outcome,
+                                                   row["test"], note), flush=True)
+    print("wall time %d s" % (time.time() - start))
+    print("%d passed, %d failed" % (good, len(rows) - good))
+    return 0 if good == len(rows) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
