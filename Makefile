@@ -4,6 +4,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= 4
+TEST_JOBS ?= 4
 INC := -Irtl/include
 FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
 FORMAT_FILES := $(wildcard rtl/*.v dv/checkers/*.sv)
@@ -39,17 +40,17 @@ test-unit:
 	COVERAGE=1 dv/scripts/run_unit.sh $(BUILD)/unit $(JOBS)
 
 # the known-issues list runs first and never fails the target; the
-# regression and the long tests must all pass
+# regression and the long tests must all pass; TEST_JOBS tests run at once
 test-top:
-	COVERAGE=1 KNOWN=1 dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/known.list $(JOBS)
-	COVERAGE=1 REUSE=1 dv/scripts/run_tests.sh $(BUILD)/tb <(cat dv/tests/cases/regress.list dv/tests/cases/long.list) $(JOBS)
+	COVERAGE=1 KNOWN=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/known.list $(JOBS)
+	COVERAGE=1 REUSE=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/tb <(cat dv/tests/cases/regress.list dv/tests/cases/long.list) $(JOBS)
 
 test-perf:
-	REUSE=1 dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/perf.list $(JOBS)
+	REUSE=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/perf.list $(JOBS)
 
 coverage:
 	ls $(BUILD)/unit/*/coverage.*.dat >/dev/null 2>&1 || COVERAGE=1 dv/scripts/run_unit.sh $(BUILD)/unit $(JOBS)
-	COVERAGE=1 REUSE=1 MISSING=1 dv/scripts/run_tests.sh $(BUILD)/tb <(cat dv/tests/cases/regress.list dv/tests/cases/long.list) $(JOBS)
+	COVERAGE=1 REUSE=1 MISSING=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/tb <(cat dv/tests/cases/regress.list dv/tests/cases/long.list) $(JOBS)
 	set -o pipefail; python3 scripts/coverage_report.py $(BUILD)/unit $(BUILD)/tb | tee $(BUILD)/coverage.txt
 
 # MUTANT_JOBS mutants at once, each top-level build with two compile jobs

@@ -212,6 +212,9 @@ realigned 32-byte words: word n holds the request's bytes 32n to 32n+31.
        (mod 8) and the word address returns to the row base, and when the new
        bank equals ``rq_wrap_bank`` the row base first increases by ``pitch``.
 
+When both ports offer a request, the AXI master takes them in turn, so a
+waiting descriptor read lets at most one address generator request pass.
+
 A request with a pitch covers several rows only when the rows are contiguous in
 memory and each is exactly ``pitch`` words long. Every burst of one request
 uses one read ID, so a row split at 4 KiB keeps one realignment carry.

@@ -244,6 +244,14 @@ Tests
        cleared with seven jobs queued. Every descriptor read before the
        engine goes idle is completed, and the rest run once enable is set
        again.
+   * - ``int8_blocks``
+     - Three INT8 jobs of several blocks and K panels each (200×168×600,
+       168×200×520 with A transposed, 288×40×300 with B transposed and INT8
+       output)
+   * - ``int8_large_sums``
+     - INT8 jobs whose first 1,025 to 1,060 K steps are all ±127 or −128, so
+       every INT32 sum is past 2^24 and rounds on its way to FP32, with FP32
+       output, BF16 output with column scale, and ReLU
    * - ``early_resume``
      - ``CTRL.resume`` written as soon as the error record appears in
        memory, before its response and the interrupt, with 250-cycle
@@ -293,8 +301,9 @@ Cover points
        C gate
      - ``chain``
 
-The cover points are reached by construction and are not yet collected as
-coverage data.
+The ``cover property`` statements of the bound checkers and the bins of the
+testbench's covergroups are counted by ``make coverage`` (see the
+verification page).
 
 Readings of the specification
 -----------------------------

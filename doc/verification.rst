@@ -89,3 +89,36 @@ its own row has been sent, a half may still be marked COMPUTING by a job that
 has already finished, and spad_idle must cover compute commands that carry no
 release, because the half of a poisoned job is freed by the flush without a
 half_free.
+
+Coverage
+--------
+
+Every testbench of ``make test`` is built with Verilator's line and user
+coverage (``--coverage-line --coverage-user``), and every test leaves its
+counts in its own folder. ``make coverage`` reruns the tests of the regression
+and long lists whose counts are missing, then ``scripts/coverage_report.py``
+adds up the counts of every top-level and unit testbench run and reports the
+figures per unit and in total.
+
+Only files in ``rtl/`` count. Testbench and checker code is left out of the
+line and branch figures. A point counts once however many instances carry it,
+and it is hit if any instance in any run reached it. A line point is one of
+Verilator's statement blocks. A branch point is one arm of an ``if``, ``else``
+or ``case`` item. The bar is 90% of the line points and 90% of the branch
+points of every unit and of the whole design, and the target fails below it.
+The FIFO, the RAM wrappers, the K panel table and the top level are reported
+together as common.
+
+The cover points are every ``cover property`` in ``dv/checkers/`` and every
+bin of the testbench's covergroups, counted from the coverage data because
+``get_coverage()`` returns 0 in Verilator. A cover statement bound to several
+instances is one point, hit if any instance reaches it. A point that is never
+hit fails the target.
+
+Exclusions are listed in ``dv/coverage_waivers.tsv`` as a file pattern, a
+pattern of the source line and the reason, and are applied by the report step.
+No logic is removed for them.
+
+EXCLUSIONS
+
+COVERAGE_RESULTS

@@ -84,6 +84,8 @@ def command(scratch, row, jobs):
 
 
 def run_row(row, args):
+    if row["test"] == "waived":
+        return "waived", "reason on the mutants page"
     scratch = os.path.join(args.build, row["id"])
     shutil.rmtree(scratch, ignore_errors=True)
     os.makedirs(scratch)
@@ -129,7 +131,7 @@ def main():
     rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
 
     # top-level rows first, because their builds are the longest
-    rows.sort(key=lambda row: (row["test"].startswith(("dv/unit/", "eqy")), int(row["id"])))
+    rows.sort(key=lambda row: (row["test"].split()[0].startswith(("dv/unit/", "eqy", "waived")), int(row["id"])))
     start = time.time()
     good = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -137,7 +139,7 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             row, _ = futures[future]
             outcome, note = future.result()
-            good += outcome in ("killed", "equivalent")
+            good += outcome in ("killed", "equivalent", "waived")
             print("%-3s %-5s %-24s %-10s %s %s" % (row["id"], row["unit"], row["file"] + ":" + row["line"], outcome,
                                                    row["test"], note), flush=True)
     print("wall time %d s" % (time.time() - start))

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: run_tests.sh [build dir] [case list] [build jobs]
+# usage: run_tests.sh [build dir] [case list] [build jobs]   (PARALLEL=N runs N tests at once)
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -41,36 +41,45 @@ else
   rm -rf "$build"/*.[0-9]*
 fi
 
-passed=0
-failed=0
-while read -r name seed _; do
-  case "$name" in '' | '#'*) continue ;; esac
-  run="$build/$name.$seed"
+# one test, with its result as one block of output and a passed file
+run_one() {
+  local name=$1 seed=$2 run="$build/$1.$2" start status=FAIL report
   if [ -n "${MISSING:-}" ] && [ -f "$run/passed" ] && [ -f "$run/coverage.dat" ]; then
     echo "PASS $name $seed (earlier run)"
-    passed=$((passed + 1))
-    continue
+    return
   fi
   rm -rf "$run"
   mkdir -p "$run/dump"
   start=$(date +%s)
-  status=FAIL
   if timeout "${TEST_TIMEOUT:-3600}" "$build/obj/Vtb_top" +TEST="$name" +SEED="$seed" \
     +DUMP="$run/dump" +verilator+coverage+file+"$run/coverage.dat" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$run/log" 2>&1 &&
     grep -q '^TEST PASSED' "$run/log" &&
     python3 "$root/dv/scripts/check_float64.py" "$run/dump" >>"$run/log" 2>&1; then
     status=PASS
-    passed=$((passed + 1))
     touch "$run/passed"
+  fi
+  report="$status $name $seed ($(($(date +%s) - start)) s) $(grep -h -e '^LATENCY' -e '^UTILIZATION' "$run/log" | tr '\n' ' ')"
+  if [ "$status" = FAIL ]; then
+    report+=$'\n'$(grep -m 5 -e 'ERROR' -e 'TEST FAILED' -e '%Error' -e 'MISMATCH' "$run/log" | sed 's/^/    /')
+  fi
+  echo "$report"
+}
+
+# PARALLEL tests at once
+export -f run_one
+export root build
+grep -v -e '^ *#' -e '^ *$' "$cases" | awk '{ print $1, $2 }' >"$build/cases.run"
+xargs -P "${PARALLEL:-1}" -L 1 bash -c 'run_one "$@"' run_one <"$build/cases.run"
+
+passed=0
+failed=0
+while read -r name seed; do
+  if [ -f "$build/$name.$seed/passed" ]; then
+    passed=$((passed + 1))
   else
     failed=$((failed + 1))
   fi
-  figures=$(grep -h -e '^LATENCY' -e '^UTILIZATION' "$run/log" | tr '\n' ' ')
-  echo "$status $name $seed ($(($(date +%s) - start)) s) $figures"
-  if [ "$status" = FAIL ]; then
-    grep -m 5 -e 'ERROR' -e 'TEST FAILED' -e '%Error' -e 'MISMATCH' "$run/log" | sed 's/^/    /'
-  fi
-done <"$cases"
+done <"$build/cases.run"
 
 if [ -n "${KNOWN:-}" ]; then
   echo "known issues: $failed still failing, $passed now passing"

@@ -72,6 +72,7 @@ package bmx_tb_pkg;
   `include "test_chain.svh"
   `include "test_queue.svh"
   `include "test_early_resume.svh"
+  `include "test_blocks.svh"
   `include "test_select.svh"
 
 endpackage

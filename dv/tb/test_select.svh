@@ -186,6 +186,11 @@ class test_select;
         t = new(e, name, 1);
         return t;
       end
+      "int8_blocks", "int8_large_sums": begin
+        test_blocks t;
+        t = new(e, name);
+        return t;
+      end
       "early_resume": begin
         test_early_resume t;
         t = new(e, name);

@@ -71,7 +71,7 @@ accumulation. It is written in Verilog-2005 for one 450 MHz clock on ASAP7.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab test mutants
+make lint elab test coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the full design and on the
@@ -83,14 +83,18 @@ for latches, combinational loops, undriven and multiply driven nets.
 row accumulate units, then the top-level regression, with random initial
 state and the bound assertion checkers on. Each top-level job is checked byte
 for byte against the reference model and again in float64 with NumPy and
-ml-dtypes. `make mutants` runs the mutant rows of the units whose share is
-complete (see doc/mutants.rst).
+ml-dtypes. Every testbench is built with coverage counters, and
+`make coverage` reports line and branch coverage of `rtl/` per unit and the
+cover points from what `make test` left (see doc/verification.rst).
+`make formal` runs the SymbiYosys proofs. `make mutants` applies each of the
+mutants of `dv/tests/cases/mutants.tsv` to a copy of the design and runs its
+tests (see doc/mutants.rst).
 
 Outside CI, `make test-perf` runs the utilization measurements, `make model`
-runs the two Murphi models (Debian package `rumur`), `make mutants-all` runs
-all 30 mutants and `make synth` runs Yosys and OpenSTA on ASAP7 (needs
-`FLOW_HOME`). The tools are Verilator 5.052, slang 11, Yosys 0.69 and Python 3
-with NumPy and ml-dtypes.
+runs the two Murphi models (Debian package `rumur`) and `make synth` runs
+Yosys and OpenSTA on ASAP7 (needs `FLOW_HOME`). The tools are Verilator 5.052,
+slang 11, Yosys 0.69 with eqy and SymbiYosys, ccache (Debian package, which
+`.ci/run` installs) and Python 3 with NumPy and ml-dtypes.
 
 ## Measured results
 
