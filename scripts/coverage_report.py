@@ -47,7 +47,7 @@ def points(files):
                     name = fields["page"].split("/", 1)[1] + "." + fields["h"].split(".", 1)[1]
                 else:
                     name = fields.get("o", "")
-                key = (source, int(fields["l"]), int(fields.get("n", 0)), fields["t"], name)
+                key = (source, int(fields["l"]), int(fields.get("n", 0)), fields["t"], name, fields.get("S", ""))
                 total[key] += int(match.group(2))
     return total
 
@@ -78,7 +78,8 @@ def main():
     waived = collections.Counter()
     missed = []
     covers = {}
-    for (source, line, column, kind, name), count in sorted(counts.items()):
+    lines = collections.defaultdict(int)
+    for (source, line, column, kind, name, span), count in sorted(counts.items()):
         if kind in ("user", "covergroup"):
             label = "%s:%d %s" % (source, line, name if kind == "covergroup" else "")
             covers[label.strip()] = covers.get(label.strip(), 0) + count
@@ -93,12 +94,23 @@ def main():
         if rule:
             waived[rule[2]] += 1
             continue
-        branch = kind == "branch" or name in ("if", "else", "elsif", "case")
+        # a source line is hit when any block or branch arm that spans it was reached
+        for item in (span or str(line)).split(","):
+            first, _, last = item.partition("-")
+            for number in range(int(first), int(last or first) + 1):
+                lines[(source, number)] = max(lines[(source, number)], count)
+        if kind == "branch" or name in ("if", "else", "elsif", "case"):
+            figure = figures[unit_of(source)]
+            figure[2] += 1
+            figure[3] += count > 0
+            if not count:
+                missed.append("%s:%d branch %s: %s" % (source, line, name, text.strip()))
+    for (source, number), count in sorted(lines.items()):
         figure = figures[unit_of(source)]
-        figure[2 if branch else 0] += 1
-        figure[3 if branch else 1] += count > 0
+        figure[0] += 1
+        figure[1] += count > 0
         if not count:
-            missed.append("%s:%d %s %s" % (source, line, kind if not branch else "branch " + name, text.strip()))
+            missed.append("%s:%d line: %s" % (source, number, sources[source][number - 1].strip()))
 
     def percent(hit, total):
         return 100.0 * hit / total if total else 100.0
