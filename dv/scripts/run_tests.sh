@@ -41,9 +41,13 @@ else
   rm -rf "$build"/*.[0-9]*
 fi
 
-# one test, with its result as one block of output and a passed file
+# one test, with its result as one block of output and a passed file; words
+# after the seed are plusargs, with paths under dv/ taken from the repository
+# root
 run_one() {
-  local name=$1 seed=$2 run="$build/$1.$2" start status=FAIL report
+  local name=$1 seed=$2 run="$build/$1.$2" start status=FAIL report plusargs
+  shift 2
+  plusargs=$(echo "$*" | sed "s|=dv/|=$root/dv/|g")
   if [ -n "${MISSING:-}" ] && [ -f "$run/passed" ] && [ -f "$run/coverage.dat" ]; then
     echo "PASS $name $seed (earlier run)"
     return
@@ -52,7 +56,8 @@ run_one() {
   mkdir -p "$run/dump"
   start=$(date +%s)
   if timeout "${TEST_TIMEOUT:-3600}" "$build/obj/Vtb_top" +TEST="$name" +SEED="$seed" \
-    +DUMP="$run/dump" +verilator+coverage+file+"$run/coverage.dat" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$run/log" 2>&1 &&
+    +DUMP="$run/dump" +verilator+coverage+file+"$run/coverage.dat" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    $plusargs >"$run/log" 2>&1 &&
     grep -q '^TEST PASSED' "$run/log" &&
     python3 "$root/dv/scripts/check_float64.py" "$run/dump" >>"$run/log" 2>&1; then
     status=PASS
@@ -68,12 +73,12 @@ run_one() {
 # PARALLEL tests at once
 export -f run_one
 export root build
-grep -v -e '^ *#' -e '^ *$' "$cases" | awk '{ print $1, $2 }' >"$build/cases.run"
+grep -v -e '^ *#' -e '^ *$' "$cases" >"$build/cases.run"
 xargs -P "${PARALLEL:-1}" -L 1 bash -c 'run_one "$@"' run_one <"$build/cases.run"
 
 passed=0
 failed=0
-while read -r name seed; do
+while read -r name seed _; do
   if [ -f "$build/$name.$seed/passed" ]; then
     passed=$((passed + 1))
   else
