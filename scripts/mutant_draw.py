@@ -168,10 +168,15 @@ def main():
     rows = read_table() if os.path.exists(TABLE) else []
     if rows and not args.more:
         sys.exit("the table exists, and later draws only add rows (--more N)")
+    # a stratum short of its share after a removal is refilled first, and the
+    # rest is split evenly
     quota = dict(QUOTA)
-    for index, key in enumerate(sorted(QUOTA) if args.more else []):
-        taken = sum((row["class"], row["unit"] in BENCH_UNITS) == key for row in rows)
-        quota[key] = taken + args.more // 4 + (index < args.more % 4)
+    if args.more:
+        taken = {key: sum((row["class"], row["unit"] in BENCH_UNITS) == key for row in rows) for key in QUOTA}
+        quota = {key: max(taken[key], QUOTA[key]) for key in QUOTA}
+        left = args.more - sum(quota[key] - taken[key] for key in QUOTA)
+        for index, key in enumerate(sorted(QUOTA)):
+            quota[key] += max(left, 0) // 4 + (index < max(left, 0) % 4)
 
     pool = {"%s:%d" % (name, number): (kind, old, dict(found)) for name, number, kind, old, found in candidates()}
     used = {"%s:%s" % (row["file"], row["line"]) for row in rows} | {row["old"] for row in rows}
