@@ -111,13 +111,19 @@ mutants.
 Results
 -------
 
-The rows and their results are listed below. A row's result comes from
-``scripts/mutant_run.py`` on the design after the clean-up that named the port
-widths, except where the table says otherwise. Rows 2, 3, 5, 12, 13, 27, 29
-and 30 survived the first full run because the test then named for them could
-not reach the line. Each now names a test that reaches it, and the new tests
-(``int8_blocks``, ``int8_large_sums`` and the descriptor read check of the
-AXI unit testbench) are part of the regression.
+The rows and their results are listed below. Rows 2, 3, 5, 12, 13, 27, 29 and
+30 survived the first full run because the test then named for them could not
+reach the line. Each now names a test that reaches it, and the new tests
+(``int8_blocks``, ``int8_large_sums`` and the descriptor read check of the AXI
+unit testbench) are part of the regression. The results come from
+``scripts/mutant_run.py`` runs on the design after the clean-up that named the
+port widths, except rows 11, 15 and 28 (first full run) and rows 13 and 27
+(runs before the clean-up), which have not been run again since. Row 31 has
+not been run yet.
+
+Row 26 (the NaN guard of ReLU in ``bmx_epi_convert`` stuck at 0) was removed
+because the rework of the epilogue's output stages removed its line. Row 31
+was drawn to replace it, from the same stratum (datapath, other units).
 
 .. list-table::
    :header-rows: 1
@@ -125,33 +131,29 @@ AXI unit testbench) are part of the regression.
    * - Id
      - Unit
      - Fault
-     - Result
+     - Result and tests
 ROWS
 
 Row 5 is caught by a check that every test of the AXI unit testbench now
 makes: when both request ports offer, a descriptor read lets at most one
 address generator request pass, as the microarchitecture page states.
 
+Row 13 hangs the second job of a queue. ``int8_edges`` ends it through the
+cycle watchdog at 2,000,000 cycles, which takes several minutes in the
+unoptimized build.
+
 Row 16 is proved equivalent by eqy: at equality both arms of the clamp give
 ``SUB_SHIFT_MAX``. The same eqy set-up reports row 18 of the same module as
 not equivalent, which shows that the proof compares the two designs.
 
-Two rows are waived, each because the design never presents the case that
-tells the two lines apart.
-
-* Row 14 (``flushing && abort_reg`` becomes ``||`` in the good record count
-  of ``bmx_seq``). The changed count can only differ while ``abort_reg`` is
-  set, and in those cycles every job is poisoned, so both users of the count
-  (the fence of the load walker and the C gate of the drain) are already
-  closed by the poison. The flush then clears the count in both versions.
-  The mutant passes ``record_write_error``, ``axi_read_error``,
-  ``descriptor_read_error`` and ``early_resume``. eqy on ``bmx_seq`` cannot
-  show it, because the link between ``abort_reg`` and the poison bits is an
-  invariant of the whole sequencer, and it reports the partition
-  ``records_next`` as not proved.
-* Row 26 (the NaN guard of ReLU in ``bmx_epi_convert`` stuck at 0). The guard
-  only matters for a NaN with its sign bit set. Every floating-point value
-  that reaches ReLU has passed the stage 3 canonicalization, the FP32
-  multiplier or an FP32 adder, and each of them gives only the canonical NaN
-  0x7FC00000, whose sign bit is clear. eqy on the flattened module cannot show
-  it, because its induction starts the pipeline registers from any value.
+Row 14 is waived because the design never presents the case that tells the
+two lines apart. The mutant turns ``flushing && abort_reg`` into ``||`` in the
+good record count of ``bmx_seq``. The changed count can only differ while
+``abort_reg`` is set, and in those cycles every job is poisoned, so both users
+of the count (the fence of the load walker and the C gate of the drain) are
+already closed by the poison. The flush then clears the count in both
+versions. The mutant passes ``record_write_error``, ``axi_read_error``,
+``descriptor_read_error`` and ``early_resume``. eqy on ``bmx_seq`` cannot
+show it, because the link between ``abort_reg`` and the poison bits is an
+invariant of the whole sequencer, and it reports the partition
+``records_next`` as not proved.

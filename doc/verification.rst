@@ -101,10 +101,12 @@ adds up the counts of every top-level and unit testbench run and reports the
 figures per unit and in total.
 
 Only files in ``rtl/`` count. Testbench and checker code is left out of the
-line and branch figures. A point counts once however many instances carry it,
-and it is hit if any instance in any run reached it. A line point is one of
-Verilator's statement blocks. A branch point is one arm of an ``if``, ``else``
-or ``case`` item. The bar is 90% of the line points and 90% of the branch
+line and branch figures. A line counts once however many instances carry it,
+and it is hit if a block or branch arm that spans it was reached by any
+instance in any run. Verilator places its line points in procedural blocks
+and in the arms of ``? :``, so a continuous assignment without a conditional
+has no line of its own. A branch point is one arm of an ``if``, ``else``,
+``case`` item or ``? :``. The bar is 90% of the line points and 90% of the branch
 points of every unit and of the whole design, and the target fails below it.
 The FIFO, the RAM wrappers, the K panel table and the top level are reported
 together as common.
@@ -119,6 +121,34 @@ Exclusions are listed in ``dv/coverage_waivers.tsv`` as a file pattern, a
 pattern of the source line and the reason, and are applied by the report step.
 No logic is removed for them.
 
-EXCLUSIONS
+No exclusion is in force, and the waiver file holds none. The behavioural
+model of the RAM wrappers needs none, and their macro branch is not compiled
+for simulation.
 
-COVERAGE_RESULTS
+The figures below come from the unit testbenches alone (``make test-unit``,
+all 40 tests passing), read by ``scripts/coverage_report.py``. The top-level
+regression built with coverage did not finish building in time on a shared
+machine, so the host, sequencer, address generator, scratchpad and epilogue
+have no figures yet, and the checkers' cover points of those units are not yet
+counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - AXI master (unit testbench)
+     - 347 of 347 (100%)
+     - 138 of 138 (100%)
+   * - MAC array (unit testbench)
+     - 126 of 126 (100%)
+     - 41 of 41 (100%)
+   * - Row accumulate units (unit testbench)
+     - 473 of 473 (100%)
+     - 173 of 173 (100%)
+   * - FIFO and RAM wrappers within these testbenches
+     - 26 of 26 (100%)
+     - 20 of 20 (100%)
+
+The seven cover statements that the unit testbenches carry are all hit.

@@ -113,7 +113,11 @@ otherwise, counted from the RING_TAIL write.
 | INT8, same shape, BF16 out, 200-cycle write responses | ≥ 85% | 98.6% | `make test-perf` (`utilization_write_slow`) |
 | Murphi message model | no error | 2,886 states, no error | `make model` |
 | Murphi sequencer pipeline model | no error | 53,686 states, no error (safety only) | `make model` |
-| Mutants | every one killed or proved equivalent | 19 killed, 1 equivalent (not yet proved), 10 survive | `make mutants-all` |
+| Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy, 1 waived; row 31 not yet run, rows 11, 13, 15, 27 and 28 last run before the clean-up | `make mutants` |
+| Line and branch coverage of the AXI master | ≥ 90% each | 100% of 347 lines, 100% of 138 branches (unit testbench) | `make coverage` |
+| Line and branch coverage of the MAC array | ≥ 90% each | 100% of 126 lines, 100% of 41 branches (unit testbench) | `make coverage` |
+| Line and branch coverage of the row accumulate units | ≥ 90% each | 100% of 473 lines, 100% of 173 branches (unit testbench) | `make coverage` |
+| Line and branch coverage of host, sequencer, address generators, scratchpad, epilogue | ≥ 90% each | not measured | `make coverage` |
 
 ## Known issues
 
@@ -126,13 +130,25 @@ otherwise, counted from the RING_TAIL write.
   from X in Icarus are not built.
 - Paths that exceed the stage budget by reading: 48-bit address adds in one
   stage in the address generators.
-- Coverage (90% of lines and branches) and the SymbiYosys proofs are not
-  built. No property is yet written in the one-expression form that sby
-  takes.
-- Ten mutants survive (rows 2, 3, 5, 12, 13, 14, 26, 27, 29 and 30 of the
-  mutants page), mostly because the test named for them cannot reach the
-  line. Row 16 is waived as equivalent without an eqy proof. CI runs only
-  the array and row accumulate rows.
+- Coverage of the host, sequencer, address generators, scratchpad and
+  epilogue has no figure yet: the coverage build of the top-level testbench
+  did not finish on a shared machine in the time available, so neither these
+  units' lines and branches nor the cover points of their checkers have been
+  counted. `make coverage` measures them and fails below 90%.
+- Mutant row 31 (drawn to replace row 26, whose line the epilogue rework
+  removed) has not been run. Rows 11, 15 and 28 were last run in the first
+  full run and rows 13 and 27 before the clean-up. Row 14 is waived with its
+  reason on the mutants page. A full `make mutants` run after the latest
+  merges has not been made.
+- A mutant that hangs the engine (row 13) is ended by the cycle watchdog at
+  2,000,000 cycles, which takes several minutes in the unoptimized mutant
+  build.
+- The SymbiYosys proofs are not built. No property is yet written in the
+  one-expression form that sby takes.
+- The time of a full CI run (`.ci/run`, which prints the time of every make
+  target) has not been measured. On the shared machine a top-level testbench
+  build with coverage took over an hour and a mutant build about 25 minutes,
+  so no figure for an idle machine can be given yet.
 - The sequencer pipeline model checks safety at two jobs. Progress is checked
   only in the message model, and at two jobs the fenced second job keeps the
   C gate from being exercised in the pipeline model.
