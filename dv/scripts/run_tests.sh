@@ -64,7 +64,7 @@ run_one() {
     touch "$run/passed"
   fi
   report="$status $name $seed ($(($(date +%s) - start)) s) $(grep -h -e '^LATENCY' -e '^UTILIZATION' "$run/log" | tr '\n' ' ')"
-  if [ "$status" = FAIL ]; then
+  if [ "$status" = FAIL ] && grep -q -e 'ERROR' -e 'TEST FAILED' -e '%Error' -e 'MISMATCH' "$run/log"; then
     report+=$'\n'$(grep -m 5 -e 'ERROR' -e 'TEST FAILED' -e '%Error' -e 'MISMATCH' "$run/log" | sed 's/^/    /')
   fi
   echo "$report"
