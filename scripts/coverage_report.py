@@ -44,7 +44,7 @@ def points(files):
                 if source is None:
                     continue
                 if fields["t"] == "covergroup":
-                    name = fields["page"].split("/", 1)[1] + "." + fields["h"].split(".", 1)[1]
+                    name = fields["page"].split("/", 1)[-1] + " " + fields.get("h", "")
                 else:
                     name = fields.get("o", "")
                 key = (source, int(fields["l"]), int(fields.get("n", 0)), fields["t"], name, fields.get("S", ""))
@@ -121,6 +121,8 @@ def main():
     for unit in UNITS + ["total"]:
         figure = overall if unit == "total" else figures.get(unit)
         if not figure:
+            print("%-8s no coverage data" % unit)
+            failed = True
             continue
         if unit != "total":
             overall = [a + b for a, b in zip(overall, figure)]
