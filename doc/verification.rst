@@ -106,8 +106,9 @@ and it is hit if a block or branch arm that spans it was reached by any
 instance in any run. Verilator places its line points in procedural blocks
 and in the arms of ``? :``, so a continuous assignment without a conditional
 has no line of its own. A branch point is one arm of an ``if``, ``else``,
-``case`` item or ``? :``. The bar is 90% of the line points and 90% of the branch
-points of every unit and of the whole design, and the target fails below it.
+``case`` item or ``? :``. The bar is 90% of the lines and 90% of the branch
+points of every unit and of the whole design. The target fails below it, and
+it fails for a unit that has no coverage data.
 The FIFO, the RAM wrappers, the K panel table and the top level are reported
 together as common.
 
@@ -126,9 +127,9 @@ model of the RAM wrappers needs none, and their macro branch is not compiled
 for simulation.
 
 The figures below come from the unit testbenches alone (``make test-unit``,
-all 40 tests passing), read by ``scripts/coverage_report.py``. The top-level
-regression built with coverage did not finish building in time on a shared
-machine, so the host, sequencer, address generator, scratchpad and epilogue
+all 40 tests passing, on the design after the clean-up that named the port
+widths), read by ``scripts/coverage_report.py``. The top-level testbench built
+with coverage did not finish building in the time available, so the host, sequencer, address generator, scratchpad and epilogue
 have no figures yet, and the checkers' cover points of those units are not yet
 counted.
 
