@@ -75,7 +75,9 @@ def command(scratch, row, jobs):
     if words[0].startswith("dv/unit/"):
         unit = words[0].split("/")[2]
         line = "BUILD=%s/obj sh %s/%s %s" % (scratch, scratch, words[0], " ".join(words[1:]))
-        return line, ["obj/" + name for name in BENCHES[unit]]
+        if unit == "array":
+            return line, ["obj/%s/%s" % (test, BENCHES[unit][test != "cell"]) for test in words[1:]]
+        return line, ["obj/" + BENCHES[unit][0]]
     known = seeds()
     with open(os.path.join(scratch, "cases.list"), "w") as handle:
         handle.writelines("%s %s\n" % (name, known[name]) for name in words)
