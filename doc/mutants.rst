@@ -102,11 +102,12 @@ error.
 Each mutant runs in its own folder, top-level mutants first because their
 builds are the longest. ``MUTANT_JOBS`` (default 4) mutants run at once, each
 top-level build with two compile jobs and without optimization
-(``OPT_FAST=-O0``), because the tests of a mutant run for seconds. The
+(``OPT_FAST=-O0``), because most tests of a mutant run for seconds. The
 compiler calls go through ccache, so the objects that a mutant leaves
-unchanged are built once per run. One line is printed per mutant, and the run
-ends with ``N passed, N failed``, where passed counts killed and equivalent
-mutants.
+unchanged are built once per run. A row whose test is ``waived`` is not run,
+and its reason is given below. At most two rows may be waived. One line is
+printed per mutant, and the run ends with ``N passed, N failed``, where passed
+counts killed, equivalent and waived mutants.
 
 Results
 -------
