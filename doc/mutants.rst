@@ -118,9 +118,10 @@ reach the line. Each now names a test that reaches it, and the new tests
 (``int8_blocks``, ``int8_large_sums`` and the descriptor read check of the AXI
 unit testbench) are part of the regression. The results come from
 ``scripts/mutant_run.py`` runs on the design after the clean-up that named the
-port widths, except rows 11, 15 and 28 (first full run) and rows 13 and 27
-(runs before the clean-up), which have not been run again since. Row 31 has
-not been run yet.
+port widths, except where the table says otherwise. Those rows were killed in
+the first full run or in runs before the clean-up and have not been run again
+since. The last changes to the epilogue, the write path and the sequencer that
+came with the clean-up have not yet been through a full ``make mutants``.
 
 Row 26 (the NaN guard of ReLU in ``bmx_epi_convert`` stuck at 0) was removed
 because the rework of the epilogue's output stages removed its line. Row 31
@@ -133,7 +134,126 @@ was drawn to replace it, from the same stratum (datapath, other units).
      - Unit
      - Fault
      - Result and tests
-ROWS
+   * - 1
+     - axi
+     - done without truncation stuck at 1 (``bmx_axi_rd_data.v``)
+     - failed, ``dv/unit/axi/run.sh random``
+   * - 2
+     - axi
+     - truncation pop condition inverted (``bmx_axi_rd_data.v``)
+     - killed, ``dv/unit/axi/run.sh poison``
+   * - 3
+     - axi
+     - truncation head level off by one (``bmx_axi_rd_data.v``)
+     - failed, ``dv/unit/axi/run.sh poison``
+   * - 4
+     - racc
+     - delay tap match inverted (``bmx_row_acc.v``)
+     - killed, ``dv/unit/racc/run.sh random``
+   * - 5
+     - axi
+     - request queue push stuck at 0 (``bmx_axi_rd_issue.v``)
+     - killed, ``dv/unit/axi/run.sh random``
+   * - 6
+     - racc
+     - command pop && to || (``bmx_racc_drain.v``)
+     - killed, ``dv/unit/racc/run.sh random``
+   * - 7
+     - axi
+     - cursor bank step dropped (``bmx_axi_rd_data.v``)
+     - killed, ``dv/unit/axi/run.sh random``
+   * - 8
+     - racc
+     - output pop && to || (``bmx_racc_drain.v``)
+     - killed, ``dv/unit/racc/run.sh random``
+   * - 9
+     - racc
+     - even words left == inverted (``bmx_racc_drain.v``)
+     - killed, ``dv/unit/racc/run.sh random``
+   * - 10
+     - axi
+     - AW free stuck at 0 (``bmx_axi_wr.v``)
+     - killed, ``dv/unit/axi/run.sh random``
+   * - 11
+     - agen
+     - wrap of scale walk arms swapped (``bmx_agen_load.v``)
+     - killed in the first full run, ``int8_odd_strides``
+   * - 12
+     - seq
+     - job end on the last row of every view (``bmx_seq_cmp.v``)
+     - killed, ``int8_blocks``
+   * - 13
+     - seq
+     - job table head never advances (``bmx_seq.v``)
+     - killed (cycle watchdog), before the clean-up, ``int8_edges``
+   * - 14
+     - seq
+     - good record count cleared without a flush (``bmx_seq.v``)
+     - waived (see below), ``(none)``
+   * - 15
+     - agen
+     - walk last == inverted (``bmx_agen_load.v``)
+     - killed in the first full run, ``int8_odd_strides``
+   * - 16
+     - racc
+     - subnormal shift clamp > to >= (``bmx_racc_convert.v``)
+     - equivalent (eqy), ``eqy bmx_racc_convert``
+   * - 17
+     - racc
+     - aligned value arms swapped (``bmx_row_acc.v``)
+     - killed, ``dv/unit/racc/run.sh random``
+   * - 18
+     - racc
+     - sign of infinity arms swapped (``bmx_racc_convert.v``)
+     - killed, ``dv/unit/racc/run.sh random``
+   * - 19
+     - array
+     - NaN decode stuck at 1 (``bmx_array_decode.v``)
+     - killed, ``dv/unit/array/run.sh cell``
+   * - 20
+     - array
+     - infinity decode stuck at 1 (``bmx_array_decode.v``)
+     - killed, ``dv/unit/array/run.sh cell``
+   * - 21
+     - array
+     - negative infinity product stuck at 0 (``bmx_mac_cell.v``)
+     - killed, ``dv/unit/array/run.sh cell``
+   * - 22
+     - racc
+     - zero result condition inverted (``bmx_racc_fp_add.v``)
+     - killed in the first full run, ``dv/unit/racc/run.sh random``
+   * - 23
+     - racc
+     - B NaN && to || (``bmx_racc_fp_add.v``)
+     - killed in the first full run, ``dv/unit/racc/run.sh random``
+   * - 24
+     - racc
+     - exponent after carry arms swapped (``bmx_racc_fp_add.v``)
+     - killed in the first full run, ``dv/unit/racc/run.sh random``
+   * - 25
+     - racc
+     - shift limit subtraction swapped (``bmx_racc_fp_add.v``)
+     - killed in the first full run, ``dv/unit/racc/run.sh random``
+   * - 27
+     - spad
+     - scale B write enable && to || (``bmx_spad_scale.v``)
+     - killed, before the clean-up, ``mxfp4``
+   * - 28
+     - spad
+     - bank A read == to != (``bmx_spad.v``)
+     - killed in the first full run, ``int8_random``
+   * - 29
+     - epi
+     - FP32 rounding increment dropped (``bmx_epi_convert.v``)
+     - killed, ``int8_large_sums``
+   * - 30
+     - agen
+     - A element offset arms swapped (``bmx_agen_load.v``)
+     - killed, ``int8_blocks``
+   * - 31
+     - epi
+     - FP32 conversion flag stuck at 0 (``bmx_epi.v``)
+     - killed, ``epilogue``
 
 Row 5 is caught by a check that every test of the AXI unit testbench now
 makes: when both request ports offer, a descriptor read lets at most one
