@@ -116,7 +116,8 @@ The rows and their results are listed below. Rows 2, 3, 5, 12, 13, 27, 29 and
 30 survived the first full run because the test then named for them could not
 reach the line. Each now names a test that reaches it, and the new tests
 (``int8_blocks``, ``int8_large_sums`` and the descriptor read check of the AXI
-unit testbench) are part of the regression. The results come from
+unit testbench) are part of the regression. Both new top-level tests pass on
+the unmodified design after the last merge. The results come from
 ``scripts/mutant_run.py`` runs on the design after the clean-up that named the
 port widths, except where the table says otherwise. Those rows were killed in
 the first full run or in runs before the clean-up and have not been run again
@@ -201,7 +202,7 @@ was drawn to replace it, from the same stratum (datapath, other units).
    * - 17
      - racc
      - aligned value arms swapped (``bmx_row_acc.v``)
-     - killed, ``dv/unit/racc/run.sh random``
+     - failed, ``dv/unit/racc/run.sh random``
    * - 18
      - racc
      - sign of infinity arms swapped (``bmx_racc_convert.v``)
@@ -221,19 +222,19 @@ was drawn to replace it, from the same stratum (datapath, other units).
    * - 22
      - racc
      - zero result condition inverted (``bmx_racc_fp_add.v``)
-     - killed in the first full run, ``dv/unit/racc/run.sh random``
+     - killed, ``dv/unit/racc/run.sh random``
    * - 23
      - racc
      - B NaN && to || (``bmx_racc_fp_add.v``)
-     - killed in the first full run, ``dv/unit/racc/run.sh random``
+     - killed, ``dv/unit/racc/run.sh random``
    * - 24
      - racc
      - exponent after carry arms swapped (``bmx_racc_fp_add.v``)
-     - killed in the first full run, ``dv/unit/racc/run.sh random``
+     - killed, ``dv/unit/racc/run.sh random``
    * - 25
      - racc
      - shift limit subtraction swapped (``bmx_racc_fp_add.v``)
-     - killed in the first full run, ``dv/unit/racc/run.sh random``
+     - killed, ``dv/unit/racc/run.sh random``
    * - 27
      - spad
      - scale B write enable && to || (``bmx_spad_scale.v``)

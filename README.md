@@ -113,7 +113,7 @@ otherwise, counted from the RING_TAIL write.
 | INT8, same shape, BF16 out, 200-cycle write responses | ≥ 85% | 98.6% | `make test-perf` (`utilization_write_slow`) |
 | Murphi message model | no error | 2,886 states, no error | `make model` |
 | Murphi sequencer pipeline model | no error | 53,686 states, no error (safety only) | `make model` |
-| Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 28 killed, 1 proved equivalent with eqy, 1 waived (rows 11, 13, 15, 22 to 25, 27 and 28 last run before the clean-up) | `make mutants` |
+| Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 28 killed, 1 proved equivalent with eqy, 1 waived (rows 11, 13, 15, 27 and 28 last run before the clean-up) | `make mutants` |
 | Line and branch coverage of the AXI master | ≥ 90% each | 100% of 347 lines, 100% of 138 branches (unit testbench) | `make coverage` |
 | Line and branch coverage of the MAC array | ≥ 90% each | 100% of 126 lines, 100% of 41 branches (unit testbench) | `make coverage` |
 | Line and branch coverage of the row accumulate units | ≥ 90% each | 100% of 473 lines, 100% of 173 branches (unit testbench) | `make coverage` |
@@ -136,11 +136,9 @@ otherwise, counted from the RING_TAIL write.
   units' lines and branches nor the cover points of their checkers have been
   counted. `make coverage` measures them and fails below 90%.
 - Mutant row 26 left the table because the epilogue rework removed its line,
-  and row 31 replaces it. Rows 11, 13, 15, 22 to 25, 27 and 28 were last run
+  and row 31 replaces it. Rows 11, 13, 15, 27 and 28 were last run
   before the clean-up, and a full `make mutants` run after the latest merges
   has not been made. Row 14 is waived with its reason on the mutants page.
-- The new tests `int8_blocks` and `int8_large_sums` kill mutant rows 12, 29
-  and 30, but have not yet been run on the unmodified design.
 - A mutant that hangs the engine (row 13) is ended by the cycle watchdog at
   2,000,000 cycles, which takes several minutes in the unoptimized mutant
   build.
@@ -148,8 +146,9 @@ otherwise, counted from the RING_TAIL write.
   one-expression form that sby takes.
 - The time of a full CI run (`.ci/run`, which prints the time of every make
   target) has not been measured. On the shared machine a top-level testbench
-  build with coverage took over an hour and a mutant build about 25 minutes,
-  so no figure for an idle machine can be given yet.
+  build with coverage and `-Os` took over an hour, an unoptimized mutant build
+  with a cold ccache about 25 minutes and one with a warm ccache about four
+  minutes, so no figure for an idle machine can be given yet.
 - The sequencer pipeline model checks safety at two jobs. Progress is checked
   only in the message model, and at two jobs the fenced second job keeps the
   C gate from being exercised in the pipeline model.
