@@ -1,5 +1,5 @@
-# Balsamroot-MXU build targets: lint, elab, test, coverage and mutants run in
-# CI; model, synth and pnr run outside it.
+# Balsamroot-MXU build targets: lint, elab, test, coverage, formal and mutants
+# run in CI; model, synth and pnr run outside it.
 
 SHELL := /bin/bash
 BUILD ?= build
@@ -10,7 +10,7 @@ FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
 FORMAT_FILES := $(wildcard rtl/*.v dv/checkers/*.sv)
 export TMPDIR := /tmp
 
-.PHONY: all lint format elab test test-unit test-top test-perf coverage mutants model synth clean
+.PHONY: all lint format elab test test-unit test-top test-perf coverage formal mutants model synth clean
 
 all: lint elab test
 
@@ -52,6 +52,10 @@ coverage:
 	ls $(BUILD)/unit/*/coverage.*.dat >/dev/null 2>&1 || COVERAGE=1 dv/scripts/run_unit.sh $(BUILD)/unit $(JOBS)
 	COVERAGE=1 REUSE=1 MISSING=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/tb <(cat dv/tests/cases/regress.list dv/tests/cases/long.list) $(JOBS)
 	set -o pipefail; python3 scripts/coverage_report.py $(BUILD)/unit $(BUILD)/tb | tee $(BUILD)/coverage.txt
+
+# SymbiYosys proofs at small sizes, four tasks at a time
+formal:
+	dv/scripts/run_formal.sh $(BUILD)/formal 4
 
 # MUTANT_JOBS mutants at once, each top-level build with two compile jobs
 MUTANT_JOBS ?= 4

@@ -76,25 +76,27 @@ make lint elab test coverage formal mutants
 
 `make lint` runs Verilator `-Wall` and slang on the full design and on the
 array at 4 × 4, and fails when a file in `rtl/` or `dv/checkers/` differs from
-the output of `verible-verilog-format` with the flags in the Makefile
-(`make format` rewrites them). `make elab` reads the whole design into Yosys and checks it
-for latches, combinational loops, undriven and multiply driven nets.
+the output of `verible-verilog-format` with the flags in the Makefile (`make
+format` rewrites them). `make elab` reads the whole design into Yosys and
+checks it for latches, combinational loops, undriven and multiply driven nets.
 `make test` runs the unit testbenches of the AXI master, the MAC array and the
-row accumulate units, then the top-level regression, with random initial
-state and the bound assertion checkers on. Each top-level job is checked byte
-for byte against the reference model and again in float64 with NumPy and
+row accumulate units, then the top-level regression, with random initial state
+and the bound assertion checkers on. Each top-level job is checked byte for
+byte against the reference model and again in float64 with NumPy and
 ml-dtypes. Every testbench is built with coverage counters, and
 `make coverage` reports line and branch coverage of `rtl/` per unit and the
 cover points from what `make test` left (see doc/verification.rst).
-`make formal` runs the SymbiYosys proofs. `make mutants` applies each of the
-mutants of `dv/tests/cases/mutants.tsv` to a copy of the design and runs its
-tests (see doc/mutants.rst).
+`make formal` runs the SymbiYosys proofs of record order, half and slot
+ownership, bank conflicts, read and write completions and the drain (see
+doc/verification.rst). `make mutants` applies each of the mutants of
+`dv/tests/cases/mutants.tsv` to a copy of the design and runs its tests (see
+doc/mutants.rst).
 
 Outside CI, `make test-perf` runs the utilization measurements, `make model`
 runs the two Murphi models (Debian package `rumur`) and `make synth` runs
 Yosys and OpenSTA on ASAP7 (needs `FLOW_HOME`). The tools are Verilator 5.052,
-slang 11, Yosys 0.69 with eqy and SymbiYosys, ccache (Debian package, which
-`.ci/run` installs) and Python 3 with NumPy and ml-dtypes.
+slang 11, Yosys 0.69 with eqy, SymbiYosys and abc, ccache (Debian package,
+which `.ci/run` installs) and Python 3 with NumPy and ml-dtypes.
 
 ## Measured results
 
@@ -112,7 +114,8 @@ otherwise, counted from the RING_TAIL write.
 | E4M3, same shape, column scale and bias, BF16 out | ≥ 85% | 98.8% | `make test-perf` (`utilization_e4m3_vectors`) |
 | INT8, same shape, BF16 out, 200-cycle write responses | ≥ 85% | 98.6% | `make test-perf` (`utilization_write_slow`) |
 | Murphi message model | no error | 2,886 states, no error | `make model` |
-| Murphi sequencer pipeline model | no error | 53,686 states, no error (safety only) | `make model` |
+| Murphi sequencer pipeline model, two jobs, the second with C input and no fence | no error, no deadlock, within 5 minutes | 41,811 states, no error, no deadlock, in 487 s at load 28; stopped at the 5-minute limit at load 30 | `make model` |
+| SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS, under 5 minutes | 8 of 8 PASS in 1 min 33 s at load 19 | `make formal` |
 | Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 28 killed, 1 proved equivalent with eqy, 1 waived (rows 11, 13, 15, 27 and 28 last run before the clean-up) | `make mutants` |
 | Line and branch coverage of the AXI master | ≥ 90% each | 100% of 347 lines, 100% of 138 branches (unit testbench) | `make coverage` |
 | Line and branch coverage of the MAC array | ≥ 90% each | 100% of 126 lines, 100% of 41 branches (unit testbench) | `make coverage` |
@@ -142,16 +145,20 @@ otherwise, counted from the RING_TAIL write.
 - A mutant that hangs the engine (row 13) is ended by the cycle watchdog at
   2,000,000 cycles, which takes several minutes in the unoptimized mutant
   build.
-- The SymbiYosys proofs are not built. No property is yet written in the
-  one-expression form that sby takes.
 - The time of a full CI run (`.ci/run`, which prints the time of every make
   target) has not been measured. On the shared machine a top-level testbench
   build with coverage and `-Os` took over an hour, an unoptimized mutant build
   with a cold ccache about 25 minutes and one with a warm ccache about four
   minutes, so no figure for an idle machine can be given yet.
-- The sequencer pipeline model checks safety at two jobs. Progress is checked
-  only in the message model, and at two jobs the fenced second job keeps the
-  C gate from being exercised in the pipeline model.
+- The sequencer, the AXI master and the drain are proved only to a bounded
+  depth (20 cycles, 12 cycles for reads and 10 for writes, and 14 cycles),
+  because abc pdr did not converge on them.
+- The sequencer pipeline model runs two jobs of one tile each. Jobs of
+  several tiles, rows or blocks are left to the message model, and the fence
+  to the sequencer's bounded proof (`a_fence`) and the top-level tests.
+- `make model` failed on the shared machine: at a load average of 30 the
+  pipeline model did not finish within its five-minute limit. Run alone it
+  took 487 s at a load average of 28, about 5.5 minutes of CPU time.
 - A job with column scale or bias and more than one block trips the address
   generator's `a_vector_before_rows` assertion, for example INT8
   128 × 256 × 32 with column scale (`vector_two_blocks.jobs`). A job with C
