@@ -2,37 +2,42 @@ Mutation testing
 ================
 
 A mutant is one deliberate one-line fault in the RTL. It is applied to a copy
-of ``rtl/`` and ``dv/`` under ``build/mutants/<id>/`` and run against the one
-test named for it. The shipped RTL never carries a mutant. A mutant is killed
-when its test fails, which includes an assertion or the cycle watchdog firing.
-It survives when the test passes. A build error, a line that can no longer be
-found and a wall-clock time-out are errors, not kills, and fail the run.
+of ``rtl/`` and ``dv/`` under ``build/mutants/<id>/`` and run against the
+tests named for it. The shipped RTL never carries a mutant. A mutant is killed
+when one of its tests fails, which includes an assertion or the cycle watchdog
+firing. It survives when every test passes. A build error, a line that can no
+longer be found and a wall-clock time-out are errors, not kills, and fail the
+run.
 
-The table of mutants is ``dv/tests/cases/mutants.tsv``. It is written once by
-``scripts/mutants.py draw`` and committed before any run. Later draws
-(``draw --more N``) only add rows, and a row is removed only if it does not
-build or its line is gone.
+The table of mutants is ``dv/tests/cases/mutants.tsv``. Each row gives the
+file, the line number at the draw, the unit, the class, the operator, the old
+and new text of the line and the tests. The first 30 rows were drawn once and
+committed before any run. Later draws only add rows, and a row is removed only
+if it does not build or its line is gone.
 
 Drawing
 -------
 
-The candidate lines are the logic lines of the unit files listed in
-``rtl/bmx.f``. The top level, the RAM wrappers, the shared ``bmx_fifo`` and
-the generated K panel table are left out. A candidate is a continuous
-assignment, a procedural assignment or an ``if`` condition that holds no reset
-term and more than a bare constant. It is classed by the identifiers it
-assigns (or tests, for an ``if``) as control (state, valid, ready, counters,
-pointers, ownership, errors) or datapath (data, addresses, exponents,
-mantissas, scales and similar). A line that names both kinds is not a
-candidate.
+``scripts/mutant_draw.py --more N`` adds N rows. The candidate lines are the
+logic lines of the unit files listed in ``rtl/bmx.f``. The top level, the RAM
+wrappers, the shared ``bmx_fifo`` and the generated K panel table are left
+out. A candidate is a continuous assignment, a procedural assignment or an
+``if`` condition that holds no reset term and more than a bare constant. It is
+classed by the identifiers it assigns (or tests, for an ``if``) as control
+(state, valid, ready, counters, pointers, ownership, errors) or datapath (data,
+addresses, exponents, mantissas, scales and similar). A line that names both
+kinds is not a candidate.
 
-Every applicable pair of line and operator is listed per stratum and shuffled
-once with ``shuf --random-source=scripts/mutants.seed``, so the draw is
-reproducible. The first pairs on distinct lines are taken. A pair whose copy
-does not elaborate in ``verilator --lint-only`` is skipped at draw time. The
-strata and their shares of the first 30 rows are given below. Units that have
-their own testbench take two thirds of each class because a top-level build
-takes about six minutes and 1.2 GB.
+Every applicable pair of line and operator is listed per stratum, sorted and
+shuffled with ``shuf``, whose random source is the AES-256-CTR key stream of
+``openssl enc -aes-256-ctr -pass pass:SEED -nosalt </dev/zero`` for the integer
+seed 20261220, as the GNU coreutils manual describes for
+``--random-source``. The same seed and the same RTL give the same draw. The
+first pairs on lines not yet in the table are taken, and a pair whose copy does
+not elaborate in ``verilator --lint-only`` is skipped. The first 30 rows were
+drawn with an earlier random source file, which the seed replaces, so the seed
+governs only later draws. The strata and their shares of the first 30 rows are
+given below, and later draws split their rows evenly over the four strata.
 
 .. list-table::
    :header-rows: 1
@@ -72,82 +77,205 @@ The operators, in their fixed order, are listed below.
      - the arms of a final ``? :`` are exchanged, or the operands of a
        subtraction
 
-Each row names its test. The axi, racc and array units use their own
-testbench (``dv/unit/<unit>/run.sh <test>`` with its default seeds). The other
-units use one top-level test from ``dv/tests/cases/regress.list`` with the
-seed given there: ``ring_wrap`` for host, ``malformed`` for the descriptor
-checker, ``int8_96x160x320`` for seq, ``int8_odd_strides`` for agen,
-``int8_random`` for spad and ``int8_edges`` for epi.
+A new row names a default test: ``dv/unit/<unit>/run.sh random`` (``4x4``
+for the array) for the units with a testbench of their own, and for the other
+units one top-level test (``ring_wrap`` for host, ``int8_96x160x320`` for seq,
+``int8_odd_strides`` for agen, ``int8_random`` for spad and ``int8_edges`` for
+epi).
 
 Running
 -------
 
-``make mutants``, which CI runs, takes the rows of the units whose own tests
-kill their whole share: the MAC array (rows 19 to 21) and the row accumulate
-units (rows 4, 6, 8, 9, 17, 18 and 22 to 25). Row 16 of the row accumulate
-units is waived as equivalent (see Results); it has not yet been proved with
-eqy. The other units' rows join CI once their survivors are killed.
-``make mutants-all`` runs every row. Each mutant runs
-in its own folder, and top-level mutants start first because their builds are
-the longest. One line is printed per mutant and the run ends with
-``N passed, N failed``, where passed counts killed mutants.
-``scripts/mutants.py baseline`` runs every named test once on an unmodified
-copy, because a test that fails on the shipped RTL kills nothing.
+``make mutants``, which CI runs, runs every row with ``scripts/mutant_run.py``.
+The tests of a row are either unit testbench tests
+(``dv/unit/<unit>/run.sh <test> ...`` with their default seeds), top-level
+tests run with the seed of their line in ``dv/tests/cases/regress.list`` or
+``long.list``, or ``eqy <module>``. An eqy row compares the mutated module
+with the shipped one, with the ``sat`` strategy at depth 5, and counts as
+equivalent only if every partition is proved.
 
-Top-level mutants are built with ``OPT_FAST=-O0`` (passed to make through
-``MAKEFLAGS``), because their tests run for seconds and an unoptimized build
-takes about four minutes instead of six. A top-level build peaks at about
-1.2 GB. On an idle 8-core machine with ``-j 4`` the ten top-level mutants take
-about 12 minutes and the twenty unit mutants about 8, so a full run takes
-about 20 minutes. On a machine shared with other builds, ``-j 2`` keeps the
-memory peak near 2.5 GB.
+The old text locates the line. Where the line number no longer holds that
+text, the one line whose text matches with white space ignored is used, so a
+reformatted or moved line is still found. A line that is not found is an
+error.
+
+Each mutant runs in its own folder, top-level mutants first because their
+builds are the longest. ``MUTANT_JOBS`` (default 4) mutants run at once, each
+top-level build with two compile jobs and without optimization
+(``OPT_FAST=-O0``), because most tests of a mutant run for seconds. The
+compiler calls go through ccache, so the objects that a mutant leaves
+unchanged are built once per run. A row whose test is ``waived`` is not run,
+and its reason is given below. At most two rows may be waived. One line is
+printed per mutant, and the run ends with ``N passed, N failed``, where passed
+counts killed, equivalent and waived mutants.
 
 Results
 -------
 
-The first full run killed 19 of the 30 mutants, with no build errors. The
-named tests all pass on the unmodified RTL (``baseline``). The survivors are
-listed below.
+The rows and their results are listed below. Rows 2, 3, 5, 12, 13, 27, 29 and
+30 survived the first full run because the test then named for them could not
+reach the line. Each now names a test that reaches it, and the new tests
+(``int8_blocks``, ``int8_large_sums`` and the descriptor read check of the AXI
+unit testbench) are part of the regression. Both new top-level tests pass on
+the unmodified design after the last merge. The results come from
+``scripts/mutant_run.py`` runs on the design after the clean-up that named the
+port widths, except where the table says otherwise. Those rows were killed in
+the first full run or in runs before the clean-up and have not been run again
+since. The last changes to the epilogue, the write path and the sequencer that
+came with the clean-up have not yet been through a full ``make mutants``.
+
+Row 26 (the NaN guard of ReLU in ``bmx_epi_convert`` stuck at 0) was removed
+because the rework of the epilogue's output stages removed its line. Row 31
+was drawn to replace it, from the same stratum (datapath, other units).
 
 .. list-table::
    :header-rows: 1
 
    * - Id
+     - Unit
      - Fault
-     - Finding
-   * - 2, 3
-     - truncation tracking in ``bmx_axi_rd_data``
-     - Not equivalent. Killed by the axi ``poison``, ``reset`` and ``records``
-       tests together, but not by ``random``, the test named in the table.
+     - Result and tests
+   * - 1
+     - axi
+     - done without truncation stuck at 1 (``bmx_axi_rd_data.v``)
+     - failed, ``dv/unit/axi/run.sh random``
+   * - 2
+     - axi
+     - truncation pop condition inverted (``bmx_axi_rd_data.v``)
+     - killed, ``dv/unit/axi/run.sh poison``
+   * - 3
+     - axi
+     - truncation head level off by one (``bmx_axi_rd_data.v``)
+     - failed, ``dv/unit/axi/run.sh poison``
+   * - 4
+     - racc
+     - delay tap match inverted (``bmx_row_acc.v``)
+     - killed, ``dv/unit/racc/run.sh random``
    * - 5
-     - ``queue_push`` stuck at 0 in ``bmx_axi_rd_issue``
-     - Not equivalent. Only the round-robin priority between run-queue and
-       descriptor reads is lost, so descriptor reads can starve. Needs a
-       bounded-wait property on the descriptor read port.
+     - axi
+     - request queue push stuck at 0 (``bmx_axi_rd_issue.v``)
+     - killed, ``dv/unit/axi/run.sh random``
+   * - 6
+     - racc
+     - command pop && to || (``bmx_racc_drain.v``)
+     - killed, ``dv/unit/racc/run.sh random``
+   * - 7
+     - axi
+     - cursor bank step dropped (``bmx_axi_rd_data.v``)
+     - killed, ``dv/unit/axi/run.sh random``
+   * - 8
+     - racc
+     - output pop && to || (``bmx_racc_drain.v``)
+     - killed, ``dv/unit/racc/run.sh random``
+   * - 9
+     - racc
+     - even words left == inverted (``bmx_racc_drain.v``)
+     - killed, ``dv/unit/racc/run.sh random``
+   * - 10
+     - axi
+     - AW free stuck at 0 (``bmx_axi_wr.v``)
+     - killed, ``dv/unit/axi/run.sh random``
+   * - 11
+     - agen
+     - wrap of scale walk arms swapped (``bmx_agen_load.v``)
+     - killed in the first full run, ``int8_odd_strides``
    * - 12
-     - ``row_job_end`` set on the last row of every view in ``bmx_seq_cmp``
-     - Also survives ``int8_random``, ``ring_wrap``, ``malformed`` and
-       ``int8_64``. Possibly equivalent, to be proved with eqy.
+     - seq
+     - job end on the last row of every view (``bmx_seq_cmp.v``)
+     - killed, ``int8_blocks``
    * - 13
-     - job table head never advances in ``bmx_seq``
-     - Not equivalent. The second job would never retire. The named test runs
-       one job, so a multi-job test must be named.
+     - seq
+     - job table head never advances (``bmx_seq.v``)
+     - killed (cycle watchdog), before the clean-up, ``int8_edges``
    * - 14
-     - abort flush taken without an abort in ``bmx_seq``
-     - Not equivalent. The named test has no error, so an AXI error test
-       must be named once it is in the regression list.
+     - seq
+     - good record count cleared without a flush (``bmx_seq.v``)
+     - waived (see below), ``(none)``
+   * - 15
+     - agen
+     - walk last == inverted (``bmx_agen_load.v``)
+     - killed in the first full run, ``int8_odd_strides``
    * - 16
-     - ``>`` to ``>=`` on the subnormal shift clamp in ``bmx_racc_convert``
-     - Equivalent. At equality both arms give ``SUB_SHIFT_MAX``.
-   * - 26, 29
-     - ReLU of a NaN C input, BF16 and FP8 rounding in ``bmx_epi_convert``
-     - Not equivalent. The named test has INT32 output, so the epilogue
-       format test must be named once it passes.
+     - racc
+     - subnormal shift clamp > to >= (``bmx_racc_convert.v``)
+     - equivalent (eqy), ``eqy bmx_racc_convert``
+   * - 17
+     - racc
+     - aligned value arms swapped (``bmx_row_acc.v``)
+     - failed, ``dv/unit/racc/run.sh random``
+   * - 18
+     - racc
+     - sign of infinity arms swapped (``bmx_racc_convert.v``)
+     - killed, ``dv/unit/racc/run.sh random``
+   * - 19
+     - array
+     - NaN decode stuck at 1 (``bmx_array_decode.v``)
+     - killed, ``dv/unit/array/run.sh cell``
+   * - 20
+     - array
+     - infinity decode stuck at 1 (``bmx_array_decode.v``)
+     - killed, ``dv/unit/array/run.sh cell``
+   * - 21
+     - array
+     - negative infinity product stuck at 0 (``bmx_mac_cell.v``)
+     - killed, ``dv/unit/array/run.sh cell``
+   * - 22
+     - racc
+     - zero result condition inverted (``bmx_racc_fp_add.v``)
+     - killed, ``dv/unit/racc/run.sh random``
+   * - 23
+     - racc
+     - B NaN && to || (``bmx_racc_fp_add.v``)
+     - killed, ``dv/unit/racc/run.sh random``
+   * - 24
+     - racc
+     - exponent after carry arms swapped (``bmx_racc_fp_add.v``)
+     - killed, ``dv/unit/racc/run.sh random``
+   * - 25
+     - racc
+     - shift limit subtraction swapped (``bmx_racc_fp_add.v``)
+     - killed, ``dv/unit/racc/run.sh random``
    * - 27
-     - scale B write enable in ``bmx_spad_scale``
-     - Not equivalent. INT8 jobs have no MX scales, so an MXFP4 test must be
-       named once it passes.
+     - spad
+     - scale B write enable && to || (``bmx_spad_scale.v``)
+     - killed, before the clean-up, ``mxfp4``
+   * - 28
+     - spad
+     - bank A read == to != (``bmx_spad.v``)
+     - killed in the first full run, ``int8_random``
+   * - 29
+     - epi
+     - FP32 rounding increment dropped (``bmx_epi_convert.v``)
+     - killed, ``int8_large_sums``
    * - 30
-     - A element offset in ``bmx_agen_load``
-     - Not equivalent. The two offsets differ only in a job with several K
-       panels and M blocks, so a test of that shape must be named.
+     - agen
+     - A element offset arms swapped (``bmx_agen_load.v``)
+     - killed, ``int8_blocks``
+   * - 31
+     - epi
+     - FP32 conversion flag stuck at 0 (``bmx_epi.v``)
+     - killed, ``epilogue``
+
+Row 5 is caught by a check that every test of the AXI unit testbench now
+makes: when both request ports offer, a descriptor read lets at most one
+address generator request pass, as the microarchitecture page states.
+
+Row 13 hangs the second job of a queue. ``int8_edges`` ends it through the
+cycle watchdog at 2,000,000 cycles, which takes several minutes in the
+unoptimized build.
+
+Row 16 is proved equivalent by eqy: at equality both arms of the clamp give
+``SUB_SHIFT_MAX``. The same eqy set-up reports row 18 of the same module as
+not equivalent, which shows that the proof compares the two designs.
+
+Row 14 is waived because the design never presents the case that tells the
+two lines apart. The mutant turns ``flushing && abort_reg`` into ``||`` in the
+good record count of ``bmx_seq``. The changed count can only differ while
+``abort_reg`` is set, and in those cycles every job is poisoned, so both users
+of the count (the fence of the load walker and the C gate of the drain) are
+already closed by the poison. The flush then clears the count in both
+versions. The mutant passes ``record_write_error``, ``axi_read_error``,
+``descriptor_read_error`` and ``early_resume``. eqy on ``bmx_seq`` cannot
+show it, because the link between ``abort_reg`` and the poison bits is an
+invariant of the whole sequencer, and it reports the partition
+``records_next`` as not proved.

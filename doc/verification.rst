@@ -377,3 +377,67 @@ its own row has been sent, a half may still be marked COMPUTING by a job that
 has already finished, and spad_idle must cover compute commands that carry no
 release, because the half of a poisoned job is freed by the flush without a
 half_free.
+
+Coverage
+--------
+
+Every testbench of ``make test`` is built with Verilator's line and user
+coverage (``--coverage-line --coverage-user``), and every test leaves its
+counts in its own folder. ``make coverage`` reruns the tests of the regression
+and long lists whose counts are missing, then ``scripts/coverage_report.py``
+adds up the counts of every top-level and unit testbench run and reports the
+figures per unit and in total.
+
+Only files in ``rtl/`` count. Testbench and checker code is left out of the
+line and branch figures. A line counts once however many instances carry it,
+and it is hit if a block or branch arm that spans it was reached by any
+instance in any run. Verilator places its line points in procedural blocks
+and in the arms of ``? :``, so a continuous assignment without a conditional
+has no line of its own. A branch point is one arm of an ``if``, ``else``,
+``case`` item or ``? :``. The bar is 90% of the lines and 90% of the branch
+points of every unit and of the whole design. The target fails below it, and
+it fails for a unit that has no coverage data.
+The FIFO, the RAM wrappers, the K panel table and the top level are reported
+together as common.
+
+The cover points are every ``cover property`` in ``dv/checkers/`` and every
+bin of the testbench's covergroups, counted from the coverage data because
+``get_coverage()`` returns 0 in Verilator. A cover statement bound to several
+instances is one point, hit if any instance reaches it. A point that is never
+hit fails the target.
+
+Exclusions are listed in ``dv/coverage_waivers.tsv`` as a file pattern, a
+pattern of the source line and the reason, and are applied by the report step.
+No logic is removed for them.
+
+No exclusion is in force, and the waiver file holds none. The behavioural
+model of the RAM wrappers needs none, and their macro branch is not compiled
+for simulation.
+
+The figures below come from the unit testbenches alone (``make test-unit``,
+all 40 tests passing, on the design after the clean-up that named the port
+widths), read by ``scripts/coverage_report.py``. The top-level testbench built
+with coverage did not finish building in the time available, so the host, sequencer, address generator, scratchpad and epilogue
+have no figures yet, and the checkers' cover points of those units are not yet
+counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - AXI master (unit testbench)
+     - 347 of 347 (100%)
+     - 138 of 138 (100%)
+   * - MAC array (unit testbench)
+     - 126 of 126 (100%)
+     - 41 of 41 (100%)
+   * - Row accumulate units (unit testbench)
+     - 473 of 473 (100%)
+     - 173 of 173 (100%)
+   * - FIFO and RAM wrappers within these testbenches
+     - 26 of 26 (100%)
+     - 20 of 20 (100%)
+
+The seven cover statements that the unit testbenches carry are all hit.

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: run_tests.sh [build dir] [case list] [build jobs]
+# usage: run_tests.sh [build dir] [case list] [build jobs]   (PARALLEL=N runs N tests at once)
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -18,12 +18,16 @@ fi
 checkers=$(ls "$root"/dv/checkers/*.sv 2>/dev/null || true)
 tb="$root/dv/tb"
 
-# REUSE=1 runs an existing build; KNOWN=1 runs the known-issues list, whose
-# failures are reported but do not fail the run; VFLAGS adds Verilator
-# options (--coverage-user writes the cover points to coverage.dat of each run)
+# COVERAGE=1 builds with line, branch and cover point counters, and every
+# test leaves its counts in its own folder
+coverage=${COVERAGE:+--coverage-line --coverage-user}
+
+# REUSE=1 runs an existing build, MISSING=1 skips the tests that passed with it
+# already; KNOWN=1 runs the known-issues list, whose failures are reported but
+# do not fail the run; VFLAGS adds Verilator options
 if [ -n "${REUSE:-}" ] && [ -x "$build/obj/Vtb_top" ]; then
   :
-elif ! verilator --binary --timing --assert -j "$jobs" --top-module tb_top \
+elif ! verilator --binary --timing --assert -j "$jobs" --top-module tb_top $coverage \
   --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style ${VFLAGS:-} \
   -I"$root/rtl/include" -I"$tb" -Mdir "$build/obj" -o Vtb_top \
   "$tb/bmx_tb_pkg.sv" "$tb/bmx_axi_if.sv" "$tb/bmx_axil_if.sv" $rtl $checkers "$tb/tb_top.sv" \
@@ -32,20 +36,25 @@ elif ! verilator --binary --timing --assert -j "$jobs" --top-module tb_top \
   echo "build failed"
   echo "0 passed, 1 failed"
   exit 1
+else
+  # results of an earlier build are stale
+  rm -rf "$build"/*.[0-9]*
 fi
 
-passed=0
-failed=0
-# words after the seed are plusargs, with paths under dv/ taken from the
-# repository root
-while read -r name seed extra; do
-  case "$name" in '' | '#'*) continue ;; esac
-  plusargs=$(echo "$extra" | sed "s|=dv/|=$root/dv/|g")
-  run="$build/$name.$seed"
+# one test, with its result as one block of output and a passed file; words
+# after the seed are plusargs, with paths under dv/ taken from the repository
+# root
+run_one() {
+  local name=$1 seed=$2 run="$build/$1.$2" start status=FAIL report plusargs
+  shift 2
+  plusargs=$(echo "$*" | sed "s|=dv/|=$root/dv/|g")
+  if [ -n "${MISSING:-}" ] && [ -f "$run/passed" ] && [ -f "$run/coverage.dat" ]; then
+    echo "PASS $name $seed (earlier run)"
+    return
+  fi
   rm -rf "$run"
   mkdir -p "$run/dump"
   start=$(date +%s)
-  status=FAIL
   if timeout "${TEST_TIMEOUT:-3600}" "$build/obj/Vtb_top" +TEST="$name" +SEED="$seed" \
     +DUMP="$run/dump" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     +verilator+coverage+file+"$run/coverage.dat" +CASES="$root/dv/tests/cases" $plusargs \
@@ -53,16 +62,30 @@ while read -r name seed extra; do
     grep -q '^TEST PASSED' "$run/log" &&
     python3 "$root/dv/scripts/check_float64.py" "$run/dump" >>"$run/log" 2>&1; then
     status=PASS
+    touch "$run/passed"
+  fi
+  report="$status $name $seed ($(($(date +%s) - start)) s) $(grep -h -e '^LATENCY' -e '^UTILIZATION' "$run/log" | tr '\n' ' ')"
+  if [ "$status" = FAIL ] && grep -q -e 'ERROR' -e 'TEST FAILED' -e '%Error' -e 'MISMATCH' "$run/log"; then
+    report+=$'\n'$(grep -m 5 -e 'ERROR' -e 'TEST FAILED' -e '%Error' -e 'MISMATCH' "$run/log" | sed 's/^/    /')
+  fi
+  echo "$report"
+}
+
+# PARALLEL tests at once
+export -f run_one
+export root build
+grep -v -e '^ *#' -e '^ *$' "$cases" >"$build/cases.run"
+xargs -P "${PARALLEL:-1}" -L 1 bash -c 'run_one "$@"' run_one <"$build/cases.run"
+
+passed=0
+failed=0
+while read -r name seed _; do
+  if [ -f "$build/$name.$seed/passed" ]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
   fi
-  figures=$(grep -h -e '^LATENCY' -e '^UTILIZATION' "$run/log" | tr '\n' ' ')
-  echo "$status $name $seed ($(($(date +%s) - start)) s) $figures"
-  if [ "$status" = FAIL ]; then
-    grep -m 5 -e 'ERROR' -e 'TEST FAILED' -e '%Error' -e 'MISMATCH' "$run/log" | sed 's/^/    /'
-  fi
-done <"$cases"
+done <"$build/cases.run"
 
 if [ -n "${KNOWN:-}" ]; then
   echo "known issues: $failed still failing, $passed now passing"

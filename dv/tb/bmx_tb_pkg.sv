@@ -74,6 +74,7 @@ package bmx_tb_pkg;
   `include "test_chain.svh"
   `include "test_queue.svh"
   `include "test_early_resume.svh"
+  `include "test_blocks.svh"
   `include "test_epilogue_error.svh"
   `include "test_full_queues.svh"
   `include "test_reset_first_cycle.svh"

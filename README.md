@@ -71,7 +71,7 @@ accumulation. It is written in Verilog-2005 for one 450 MHz clock on ASAP7.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the full design and on the
@@ -83,16 +83,20 @@ checks it for latches, combinational loops, undriven and multiply driven nets.
 row accumulate units, then the top-level regression, with random initial state
 and the bound assertion checkers on. Each top-level job is checked byte for
 byte against the reference model and again in float64 with NumPy and
-ml-dtypes. `make formal` runs the SymbiYosys proofs of record order, half and
-slot ownership, bank conflicts, read and write completions and the drain (see
-doc/verification.rst). `make mutants` runs the mutant rows of the units whose
-share is complete (see doc/mutants.rst).
+ml-dtypes. Every testbench is built with coverage counters, and
+`make coverage` reports line and branch coverage of `rtl/` per unit and the
+cover points from what `make test` left (see doc/verification.rst).
+`make formal` runs the SymbiYosys proofs of record order, half and slot
+ownership, bank conflicts, read and write completions and the drain (see
+doc/verification.rst). `make mutants` applies each of the mutants of
+`dv/tests/cases/mutants.tsv` to a copy of the design and runs its tests (see
+doc/mutants.rst).
 
 Outside CI, `make test-perf` runs the utilization measurements, `make model`
-runs the two Murphi models (Debian package `rumur`), `make mutants-all` runs
-all 30 mutants and `make synth` runs Yosys and OpenSTA on ASAP7 (needs
-`FLOW_HOME`). The tools are Verilator 5.052, slang 11, Yosys 0.69 with
-SymbiYosys and abc, and Python 3 with NumPy and ml-dtypes.
+runs the two Murphi models (Debian package `rumur`) and `make synth` runs
+Yosys and OpenSTA on ASAP7 (needs `FLOW_HOME`). The tools are Verilator 5.052,
+slang 11, Yosys 0.69 with eqy, SymbiYosys and abc, ccache (Debian package,
+which `.ci/run` installs) and Python 3 with NumPy and ml-dtypes.
 
 ## Measured results
 
@@ -112,7 +116,11 @@ otherwise, counted from the RING_TAIL write.
 | Murphi message model | no error | 2,886 states, no error | `make model` |
 | Murphi sequencer pipeline model, two jobs, the second with C input and no fence | no error, no deadlock, within 5 minutes | 41,811 states, no error, no deadlock, in 487 s at load 28; stopped at the 5-minute limit at load 30 | `make model` |
 | SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS, under 5 minutes | 8 of 8 PASS in 1 min 33 s at load 19 | `make formal` |
-| Mutants | every one killed or proved equivalent | 19 killed, 1 equivalent (not yet proved), 10 survive | `make mutants-all` |
+| Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 28 killed, 1 proved equivalent with eqy, 1 waived (rows 11, 13, 15, 27 and 28 last run before the clean-up) | `make mutants` |
+| Line and branch coverage of the AXI master | ≥ 90% each | 100% of 347 lines, 100% of 138 branches (unit testbench) | `make coverage` |
+| Line and branch coverage of the MAC array | ≥ 90% each | 100% of 126 lines, 100% of 41 branches (unit testbench) | `make coverage` |
+| Line and branch coverage of the row accumulate units | ≥ 90% each | 100% of 473 lines, 100% of 173 branches (unit testbench) | `make coverage` |
+| Line and branch coverage of host, sequencer, address generators, scratchpad, epilogue | ≥ 90% each | not measured | `make coverage` |
 
 ## Known issues
 
@@ -125,14 +133,26 @@ otherwise, counted from the RING_TAIL write.
   from X in Icarus are not built.
 - Paths that exceed the stage budget by reading: 48-bit address adds in one
   stage in the address generators.
-- Coverage (90% of lines and branches) is not built.
+- Coverage of the host, sequencer, address generators, scratchpad and
+  epilogue has no figure yet: the coverage build of the top-level testbench
+  did not finish on a shared machine in the time available, so neither these
+  units' lines and branches nor the cover points of their checkers have been
+  counted. `make coverage` measures them and fails below 90%.
+- Mutant row 26 left the table because the epilogue rework removed its line,
+  and row 31 replaces it. Rows 11, 13, 15, 27 and 28 were last run
+  before the clean-up, and a full `make mutants` run after the latest merges
+  has not been made. Row 14 is waived with its reason on the mutants page.
+- A mutant that hangs the engine (row 13) is ended by the cycle watchdog at
+  2,000,000 cycles, which takes several minutes in the unoptimized mutant
+  build.
+- The time of a full CI run (`.ci/run`, which prints the time of every make
+  target) has not been measured. On the shared machine a top-level testbench
+  build with coverage and `-Os` took over an hour, an unoptimized mutant build
+  with a cold ccache about 25 minutes and one with a warm ccache about four
+  minutes, so no figure for an idle machine can be given yet.
 - The sequencer, the AXI master and the drain are proved only to a bounded
   depth (20 cycles, 12 cycles for reads and 10 for writes, and 14 cycles),
   because abc pdr did not converge on them.
-- Ten mutants survive (rows 2, 3, 5, 12, 13, 14, 26, 27, 29 and 30 of the
-  mutants page), mostly because the test named for them cannot reach the
-  line. Row 16 is waived as equivalent without an eqy proof. CI runs only
-  the array and row accumulate rows.
 - The sequencer pipeline model runs two jobs of one tile each. Jobs of
   several tiles, rows or blocks are left to the message model, and the fence
   to the sequencer's bounded proof (`a_fence`) and the top-level tests.
