@@ -210,6 +210,15 @@ A request with a pitch covers several rows only when the rows are contiguous in
 memory and each is exactly ``pitch`` words long. Every burst of one request
 uses one read ID, so a row split at 4 KiB keeps one realignment carry.
 
+The address generator walks a panel with two walkers, one for the A side (A
+panel and A scales) and one for the B side (B panel and B scales), which take
+turns on the request port. The B panel's first request therefore follows the A
+panel's by a cycle. Each walker issues one request per cycle, either one panel
+row or, when the rows are contiguous, as many whole rows as fit in 16 beats
+without crossing a 4 KiB boundary. A row that does not fit in that room by
+itself (longer than 16 beats, or across a 4 KiB boundary) goes out alone, and
+the AXI master splits it on one read ID.
+
 Read data and completions: AXI master to units
 ----------------------------------------------
 

@@ -1,6 +1,7 @@
 rtl/bmx_agen.v
 rtl/bmx_agen_load.v
 rtl/bmx_agen_store.v
+rtl/bmx_agen_walk.v
 rtl/bmx_array.v
 rtl/bmx_array_collect.v
 rtl/bmx_array_decode.v

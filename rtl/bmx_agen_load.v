@@ -16,7 +16,7 @@ module bmx_agen_load (
     input  wire                       ld_valid,
     output wire                       ld_ready,
     input  wire [     `BMX_JOB_W-1:0] ld_job,
-    input  wire [                1:0] ld_kind,
+    input  wire [ `BMX_LD_KIND_W-1:0] ld_kind,
     input  wire                       ld_half,
     input  wire [`BMX_TILE_IDX_W-1:0] ld_tm0,
     input  wire [`BMX_TILE_IDX_W-1:0] ld_tn0,
@@ -24,22 +24,22 @@ module bmx_agen_load (
     input  wire [                4:0] ld_bn,
     input  wire [     `BMX_DIM_W-1:0] ld_k0,
     input  wire [                8:0] ld_kv,
-    input  wire [                4:0] ld_pitch,
+    input  wire [   `BMX_PITCH_W-1:0] ld_pitch,
     input  wire [   `BMX_BANK_AW-1:0] ld_base,
     output wire                       ld_issued,
     output wire                       ld_issued_half,
-    output wire [                1:0] ld_issued_kind,
-    output wire [               10:0] ld_issued_count,
+    output wire [ `BMX_LD_KIND_W-1:0] ld_issued_kind,
+    output wire [`BMX_LD_COUNT_W-1:0] ld_issued_count,
 
     output wire                        rq_valid,
     input  wire                        rq_ready,
     output wire [     `BMX_ADDR_W-1:0] rq_addr,
-    output wire [                12:0] rq_bytes,
+    output wire [ `BMX_RQ_BYTES_W-1:0] rq_bytes,
     output wire [      `BMX_JOB_W-1:0] rq_job,
     output wire [     `BMX_DEST_W-1:0] rq_dest,
     output wire [`BMX_DEST_ADDR_W-1:0] rq_dest_addr,
-    output wire [                 4:0] rq_pitch,
-    output wire [                 2:0] rq_wrap_bank,
+    output wire [    `BMX_PITCH_W-1:0] rq_pitch,
+    output wire [     `BMX_BANK_W-1:0] rq_wrap_bank,
 
     output wire load_idle
 );
@@ -51,11 +51,11 @@ module bmx_agen_load (
   localparam TILE_W = `BMX_TILE_IDX_W;
   localparam JOBS = `BMX_JOBS;
   localparam SLOTS = 4 * JOBS;
-  localparam CMD_W = JOB_W + 2 + 1 + 2 * TILE_W + 5 + 5 + DIM_W + 9 + 5 + `BMX_BANK_AW;
-  localparam ROWS_W = 10;
-  localparam RUN_W = 13;
-  localparam [RUN_W-1:0] RUN_MAX = 13'd4096;
-  localparam [11:0] SCALE_GROUP_STEP = 12'd16;
+  localparam ROWS_W = `BMX_LD_ROWS_W;
+  localparam BYTES_W = `BMX_RQ_BYTES_W;
+  localparam COUNT_W = `BMX_LD_COUNT_W;
+  localparam WALKERS = 2;
+  localparam HALF_W = ADDR_W / 2;
   localparam [1:0] SLOT_A = `BMX_LD_A;
   localparam [1:0] SLOT_B = `BMX_LD_B;
   localparam [1:0] SLOT_SCALE_A = `BMX_LD_SCALE_A;
@@ -98,134 +98,65 @@ module bmx_agen_load (
     end
   end
 
-  // command queue
-  wire             cmd_valid;
-  wire             cmd_pop;
-  wire [CMD_W-1:0] cmd_data;
-
-  bmx_fifo #(
-      .WIDTH(CMD_W),
-      .DEPTH(2),
-      .PTR_W(1)
-  ) u_cmd_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(flush),
-      .s_valid(ld_valid),
-      .s_ready(ld_ready),
-      .s_data({
-        ld_job, ld_kind, ld_half, ld_tm0, ld_tn0, ld_bm, ld_bn, ld_k0, ld_kv, ld_pitch, ld_base
-      }),
-      .m_valid(cmd_valid),
-      .m_ready(cmd_pop),
-      .m_data(cmd_data),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // occupancy is not needed
-      .level()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  wire [       JOB_W-1:0] cmd_job;
-  wire [             1:0] cmd_kind;
-  wire                    cmd_half;
-  wire [      TILE_W-1:0] cmd_tm0;
-  wire [      TILE_W-1:0] cmd_tn0;
-  wire [             4:0] cmd_bm;
-  wire [             4:0] cmd_bn;
-  wire [       DIM_W-1:0] cmd_k0;
-  wire [             8:0] cmd_kv;
-  wire [             4:0] cmd_pitch;
-  wire [`BMX_BANK_AW-1:0] cmd_base;
-
-  assign {cmd_job, cmd_kind, cmd_half, cmd_tm0, cmd_tn0, cmd_bm, cmd_bn, cmd_k0, cmd_kv, cmd_pitch,
-          cmd_base} = cmd_data;
+  // commands enter stage 1 directly, the sequencer's command register being the queue
+  wire                      cmd_valid = ld_valid;
+  wire [         JOB_W-1:0] cmd_job = ld_job;
+  wire [               1:0] cmd_kind = ld_kind;
+  wire                      cmd_half = ld_half;
+  wire [        TILE_W-1:0] cmd_tm0 = ld_tm0;
+  wire [        TILE_W-1:0] cmd_tn0 = ld_tn0;
+  wire [               4:0] cmd_bm = ld_bm;
+  wire [               4:0] cmd_bn = ld_bn;
+  wire [         DIM_W-1:0] cmd_k0 = ld_k0;
+  wire [               8:0] cmd_kv = ld_kv;
+  wire [               4:0] cmd_pitch = ld_pitch;
+  wire [  `BMX_BANK_AW-1:0] cmd_base = ld_base;
 
   // setup stage 1: descriptor lookup and edge distances
-  reg                         s1_valid_reg;
-  reg  [           JOB_W-1:0] s1_job_reg;
-  reg  [                 1:0] s1_kind_reg;
-  reg                         s1_half_reg;
-  reg  [          TILE_W-1:0] s1_tm0_reg;
-  reg  [          TILE_W-1:0] s1_tn0_reg;
-  reg  [                 4:0] s1_bm_reg;
-  reg  [                 4:0] s1_bn_reg;
-  reg  [           DIM_W-1:0] s1_k0_reg;
-  reg  [                 8:0] s1_kv_reg;
-  reg  [                 4:0] s1_pitch_reg;
-  reg  [    `BMX_BANK_AW-1:0] s1_base_reg;
-  reg                         s1_mx_reg;
-  reg                         s1_trans_reg;
-  reg  [           DIM_W-1:0] s1_m_left_reg;
-  reg  [           DIM_W-1:0] s1_n_left_reg;
-  reg  [        STRIDE_W-1:0] s1_stride_reg;
+  reg                       s1_valid_reg;
+  reg  [         JOB_W-1:0] s1_job_reg;
+  reg  [               1:0] s1_kind_reg;
+  reg                       s1_half_reg;
+  reg  [        TILE_W-1:0] s1_tm0_reg;
+  reg  [        TILE_W-1:0] s1_tn0_reg;
+  reg  [               4:0] s1_bm_reg;
+  reg  [               4:0] s1_bn_reg;
+  reg  [         DIM_W-1:0] s1_k0_reg;
+  reg  [               8:0] s1_kv_reg;
+  reg  [               4:0] s1_pitch_reg;
+  reg  [  `BMX_BANK_AW-1:0] s1_base_reg;
+  reg                       s1_mx_reg;
+  reg                       s1_trans_reg;
+  reg  [         DIM_W-1:0] s1_m_left_reg;
+  reg  [         DIM_W-1:0] s1_n_left_reg;
+  reg  [      STRIDE_W-1:0] s1_stride_reg;
 
   // setup stage 2: rows, row bytes, column offset and start index
-  reg                         s2_valid_reg;
-  reg  [           JOB_W-1:0] s2_job_reg;
-  reg  [                 1:0] s2_kind_reg;
-  reg                         s2_half_reg;
-  reg  [                 4:0] s2_pitch_reg;
-  reg  [    `BMX_BANK_AW-1:0] s2_base_reg;
-  reg  [          ROWS_W-1:0] s2_rows_reg;
-  reg  [          ROWS_W-1:0] s2_row_bytes_reg;
-  reg  [           DIM_W-1:0] s2_col_off_reg;
-  reg  [           DIM_W-1:0] s2_start_idx_reg;
-  reg  [        STRIDE_W-1:0] s2_stride_reg;
+  reg                       s2_valid_reg;
+  reg  [         JOB_W-1:0] s2_job_reg;
+  reg  [               1:0] s2_kind_reg;
+  reg                       s2_half_reg;
+  reg  [               4:0] s2_pitch_reg;
+  reg  [  `BMX_BANK_AW-1:0] s2_base_reg;
+  reg  [        ROWS_W-1:0] s2_rows_reg;
+  reg  [        ROWS_W-1:0] s2_row_bytes_reg;
+  reg  [         DIM_W-1:0] s2_col_off_reg;
+  reg  [         DIM_W-1:0] s2_start_idx_reg;
+  reg  [      STRIDE_W-1:0] s2_stride_reg;
 
-  // walker
-  reg                         walk_active_reg;
-  reg                         walk_prime_reg;
-  reg  [           JOB_W-1:0] walk_job_reg;
-  reg  [                 1:0] walk_kind_reg;
-  reg                         walk_half_reg;
-  reg  [                 4:0] walk_pitch_reg;
-  reg  [          ROWS_W-1:0] walk_left_reg;
-  reg  [          ROWS_W-1:0] walk_row_bytes_reg;
-  reg  [           DIM_W-1:0] walk_col_off_reg;
-  reg  [        STRIDE_W-1:0] walk_stride_reg;
-  reg  [           DIM_W-1:0] walk_end_idx_reg;
-  reg                         walk_coalesce_reg;
-  reg  [          ADDR_W-1:0] walk_ptr_reg;
-  reg  [          ADDR_W-1:0] walk_addr_reg;
-  reg  [                 2:0] walk_bank_reg;
-  reg  [    `BMX_BANK_AW-1:0] walk_word_reg;
-  reg  [`BMX_DEST_ADDR_W-1:0] walk_scale_dest_reg;
-  reg  [                10:0] walk_count_reg;
-  reg                         run_open_reg;
-  reg  [          ADDR_W-1:0] run_addr_reg;
-  reg  [`BMX_DEST_ADDR_W-1:0] run_dest_reg;
-  reg  [           RUN_W-1:0] run_bytes_reg;
-  reg  [           RUN_W-1:0] run_room_reg;
+  // issue report
+  reg                       issued_reg;
+  reg                       issued_half_reg;
+  reg  [`BMX_LD_KIND_W-1:0] issued_kind_reg;
+  reg  [       COUNT_W-1:0] issued_count_reg;
 
-  // request register
-  reg                         out_valid_reg;
-  reg  [          ADDR_W-1:0] out_addr_reg;
-  reg  [           RUN_W-1:0] out_bytes_reg;
-  reg  [           JOB_W-1:0] out_job_reg;
-  reg  [     `BMX_DEST_W-1:0] out_dest_reg;
-  reg  [`BMX_DEST_ADDR_W-1:0] out_dest_addr_reg;
-  reg  [                 4:0] out_pitch_reg;
-  reg  [                 2:0] out_wrap_reg;
-  reg                         out_last_reg;
-  reg                         out_half_reg;
-  reg  [                 1:0] out_kind_reg;
-  reg  [                10:0] out_count_reg;
-
-  reg                         issued_reg;
-  reg                         issued_half_reg;
-  reg  [                 1:0] issued_kind_reg;
-  reg  [                10:0] issued_count_reg;
-
-  // stage moves
-  wire                        walk_scale = walk_kind_reg[1];
-  wire                        walk_poisoned = poison[walk_job_reg];
-  wire                        out_poisoned = poison[out_job_reg];
-  wire                        out_free = !out_valid_reg || rq_ready || out_poisoned;
-
-  wire                        s2_take = s2_valid_reg && !walk_active_reg;
-  wire                        s2_move = !s2_valid_reg || s2_take || poison[s2_job_reg];
-  wire                        s1_move = !s1_valid_reg || s2_move || poison[s1_job_reg];
-  assign cmd_pop = cmd_valid && (s1_move || poison[cmd_job]);
+  // stage moves; a and a scales go to walker 0, b and b scales to walker 1
+  wire [       WALKERS-1:0] walk_busy;
+  wire                      s2_walker = s2_kind_reg[0];
+  wire                      s2_take = s2_valid_reg && !walk_busy[s2_walker];
+  wire                      s2_move = !s2_valid_reg || s2_take || poison[s2_job_reg];
+  wire                      s1_move = !s1_valid_reg || s2_move || poison[s1_job_reg];
+  assign ld_ready = s1_move || poison[cmd_job];
 
   wire cmd_load = cmd_valid && s1_move && !poison[cmd_job];
   wire s1_load = s1_valid_reg && s2_move && !poison[s1_job_reg];
@@ -371,93 +302,88 @@ module bmx_agen_load (
   wire [ADDR_W-1:0] s2_ptr = s2_at_base ? s2_base_ptr :
       s2_at_cur ? cur_ptr_reg[s2_slot] : end_ptr_reg[s2_slot];
 
-  wire [RUN_W-1:0] s2_row_span = {3'd0, s2_row_bytes_reg};
-  wire [RUN_W-1:0] s2_pitch_span = {3'd0, s2_pitch_reg, 5'd0};
+  // first byte of the first row, low half only; the walker pays the carry into the high half
+  wire [HALF_W:0] s2_addr_low = {1'b0, s2_ptr[HALF_W-1:0]} +
+      {{(HALF_W - DIM_W + 1) {1'b0}}, s2_col_off_reg};
+
+  wire [BYTES_W-1:0] s2_row_span = {{(BYTES_W - ROWS_W) {1'b0}}, s2_row_bytes_reg};
+  wire [BYTES_W-1:0] s2_pitch_span = {{(BYTES_W - 5 - 5) {1'b0}}, s2_pitch_reg, 5'd0};
   wire s2_coalesce = !s2_kind_reg[1] && (s2_row_span == s2_pitch_span) &&
-      (s2_stride_reg == {{(STRIDE_W - RUN_W) {1'b0}}, s2_row_span});
+      (s2_stride_reg == {{(STRIDE_W - BYTES_W) {1'b0}}, s2_row_span});
 
-  // walker step
-  wire walk_last = (walk_left_reg == {{(ROWS_W - 1) {1'b0}}, 1'b1});
-  wire [RUN_W-1:0] walk_span = {3'd0, walk_row_bytes_reg};
-  wire [RUN_W-1:0] walk_room = (run_open_reg ? run_room_reg : RUN_MAX) - walk_span;
-  wire walk_close = walk_last || !walk_coalesce_reg || (walk_room < walk_span);
-  wire walk_run = walk_active_reg && !walk_prime_reg && !walk_poisoned;
-  wire walk_step = walk_run && (!walk_close || out_free);
-  wire walk_emit = walk_step && walk_close;
-  wire [RUN_W-1:0] walk_bytes = (run_open_reg ? run_bytes_reg : {RUN_W{1'b0}}) + walk_span;
-  wire [2:0] walk_bank_next = walk_bank_reg + 3'd1;
-  wire [2:0] walk_wrap = walk_kind_reg[0] ? `BMX_B_BANK_OFFSET : `BMX_A_BANK_OFFSET;
-  wire [`BMX_DEST_ADDR_W-1:0] walk_dest = walk_scale ? walk_scale_dest_reg :
-      {walk_half_reg, walk_bank_reg, walk_word_reg};
-  wire [ADDR_W-1:0] walk_ptr_next = walk_ptr_reg + {{(ADDR_W - STRIDE_W) {1'b0}}, walk_stride_reg};
+  // walkers
+  wire [WALKERS-1:0] walk_end_valid;
+  wire [WALKERS*JOB_W-1:0] walk_end_job;
+  wire [WALKERS*`BMX_LD_KIND_W-1:0] walk_end_kind;
+  wire [WALKERS*DIM_W-1:0] walk_end_idx;
+  wire [WALKERS*ADDR_W-1:0] walk_end_ptr;
+  wire [WALKERS-1:0] walk_rq_valid;
+  wire [WALKERS-1:0] walk_rq_ready;
+  wire [WALKERS*ADDR_W-1:0] walk_rq_addr;
+  wire [WALKERS*BYTES_W-1:0] walk_rq_bytes;
+  wire [WALKERS*JOB_W-1:0] walk_rq_job;
+  wire [WALKERS*`BMX_DEST_W-1:0] walk_rq_dest;
+  wire [WALKERS*`BMX_DEST_ADDR_W-1:0] walk_rq_dest_addr;
+  wire [WALKERS*`BMX_PITCH_W-1:0] walk_rq_pitch;
+  wire [WALKERS*`BMX_BANK_W-1:0] walk_rq_wrap_bank;
+  wire [WALKERS-1:0] walk_rq_last;
+  wire [WALKERS-1:0] walk_rq_half;
+  wire [WALKERS*`BMX_LD_KIND_W-1:0] walk_rq_kind;
+  wire [WALKERS*COUNT_W-1:0] walk_rq_count;
+  wire [WALKERS-1:0] walk_idle;
 
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      walk_active_reg <= 1'b0;
-      walk_prime_reg  <= 1'b0;
-      run_open_reg    <= 1'b0;
-    end else if (s2_load) begin
-      walk_active_reg <= 1'b1;
-      walk_prime_reg  <= 1'b1;
-      run_open_reg    <= 1'b0;
-    end else if (walk_active_reg && walk_poisoned) begin
-      walk_active_reg <= 1'b0;
-      run_open_reg    <= 1'b0;
-    end else begin
-      if (walk_prime_reg) begin
-        walk_prime_reg <= 1'b0;
-      end
-      if (walk_step) begin
-        run_open_reg <= !walk_close;
-        if (walk_last) begin
-          walk_active_reg <= 1'b0;
-        end
-      end
+  genvar w;
+  generate
+    for (w = 0; w < WALKERS; w = w + 1) begin : g_walk
+      bmx_agen_walk u_walk (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .flush         (flush),
+          .poison        (poison),
+          .run_load      (s2_load && (s2_walker == w)),
+          .run_job       (s2_job_reg),
+          .run_kind      (s2_kind_reg),
+          .run_half      (s2_half_reg),
+          .run_pitch     (s2_pitch_reg),
+          .run_base      (s2_base_reg),
+          .run_rows      (s2_rows_reg),
+          .run_row_bytes (s2_row_bytes_reg),
+          .run_start_idx (s2_start_idx_reg),
+          .run_stride    (s2_stride_reg),
+          .run_coalesce  (s2_coalesce),
+          .run_ptr       (s2_ptr),
+          .run_addr_low  (s2_addr_low[HALF_W-1:0]),
+          .run_addr_carry(s2_addr_low[HALF_W]),
+          .run_busy      (walk_busy[w]),
+          .end_valid     (walk_end_valid[w]),
+          .end_job       (walk_end_job[w*JOB_W+:JOB_W]),
+          .end_kind      (walk_end_kind[w*`BMX_LD_KIND_W+:`BMX_LD_KIND_W]),
+          .end_idx       (walk_end_idx[w*DIM_W+:DIM_W]),
+          .end_ptr       (walk_end_ptr[w*ADDR_W+:ADDR_W]),
+          .rq_valid      (walk_rq_valid[w]),
+          .rq_ready      (walk_rq_ready[w]),
+          .rq_addr       (walk_rq_addr[w*ADDR_W+:ADDR_W]),
+          .rq_bytes      (walk_rq_bytes[w*BYTES_W+:BYTES_W]),
+          .rq_job        (walk_rq_job[w*JOB_W+:JOB_W]),
+          .rq_dest       (walk_rq_dest[w*`BMX_DEST_W+:`BMX_DEST_W]),
+          .rq_dest_addr  (walk_rq_dest_addr[w*`BMX_DEST_ADDR_W+:`BMX_DEST_ADDR_W]),
+          .rq_pitch      (walk_rq_pitch[w*`BMX_PITCH_W+:`BMX_PITCH_W]),
+          .rq_wrap_bank  (walk_rq_wrap_bank[w*`BMX_BANK_W+:`BMX_BANK_W]),
+          .rq_last       (walk_rq_last[w]),
+          .rq_half       (walk_rq_half[w]),
+          .rq_kind       (walk_rq_kind[w*`BMX_LD_KIND_W+:`BMX_LD_KIND_W]),
+          .rq_count      (walk_rq_count[w*COUNT_W+:COUNT_W]),
+          .walk_idle     (walk_idle[w])
+      );
     end
-  end
-
-  always @(posedge clk) begin
-    if (s2_load) begin
-      walk_job_reg        <= s2_job_reg;
-      walk_kind_reg       <= s2_kind_reg;
-      walk_half_reg       <= s2_half_reg;
-      walk_pitch_reg      <= s2_pitch_reg;
-      walk_left_reg       <= s2_rows_reg;
-      walk_row_bytes_reg  <= s2_row_bytes_reg;
-      walk_col_off_reg    <= s2_col_off_reg;
-      walk_stride_reg     <= s2_stride_reg;
-      walk_end_idx_reg    <= s2_start_idx_reg + {{(DIM_W - ROWS_W) {1'b0}}, s2_rows_reg};
-      walk_coalesce_reg   <= s2_coalesce;
-      walk_ptr_reg        <= s2_ptr;
-      walk_bank_reg       <= s2_kind_reg[0] ? `BMX_B_BANK_OFFSET : `BMX_A_BANK_OFFSET;
-      walk_word_reg       <= s2_base_reg;
-      walk_scale_dest_reg <= {4'd0, s2_half_reg, 7'd0};
-      walk_count_reg      <= 11'd0;
-    end else if (walk_prime_reg) begin
-      walk_addr_reg <= walk_ptr_reg + {{(ADDR_W - DIM_W) {1'b0}}, walk_col_off_reg};
-    end else if (walk_step) begin
-      walk_ptr_reg        <= walk_ptr_next;
-      walk_addr_reg       <= walk_addr_reg + {{(ADDR_W - STRIDE_W) {1'b0}}, walk_stride_reg};
-      walk_left_reg       <= walk_left_reg - 1'b1;
-      walk_bank_reg       <= walk_bank_next;
-      walk_scale_dest_reg <= walk_scale_dest_reg + SCALE_GROUP_STEP;
-      if (walk_bank_next == walk_wrap) begin
-        walk_word_reg <= walk_word_reg + {3'd0, walk_pitch_reg};
-      end
-      if (walk_emit) begin
-        walk_count_reg <= walk_count_reg + 11'd1;
-      end else begin
-        run_bytes_reg <= walk_bytes;
-        run_room_reg  <= walk_room;
-        if (!run_open_reg) begin
-          run_addr_reg <= walk_addr_reg;
-          run_dest_reg <= walk_dest;
-        end
-      end
-    end
-  end
+  endgenerate
 
   // pointer bookkeeping
+  wire [3:0] end0_slot = {walk_end_job[0+:JOB_W], walk_end_kind[0+:`BMX_LD_KIND_W]};
+  wire [3:0] end1_slot = {
+    walk_end_job[JOB_W+:JOB_W], walk_end_kind[`BMX_LD_KIND_W+:`BMX_LD_KIND_W]
+  };
+
   always @(posedge clk) begin
     if (ctx_valid) begin
       for (i = 0; i < 4; i = i + 1) begin
@@ -493,76 +419,77 @@ module bmx_agen_load (
       cur_idx_reg[s2_slot] <= s2_start_idx_reg;
       cur_ptr_reg[s2_slot] <= s2_ptr;
     end
-    if (walk_step && walk_last) begin
-      end_idx_reg[{walk_job_reg, walk_kind_reg}] <= walk_end_idx_reg;
-      end_ptr_reg[{walk_job_reg, walk_kind_reg}] <= walk_ptr_next;
+    if (walk_end_valid[0]) begin
+      end_idx_reg[end0_slot] <= walk_end_idx[0+:DIM_W];
+      end_ptr_reg[end0_slot] <= walk_end_ptr[0+:ADDR_W];
+    end
+    if (walk_end_valid[1]) begin
+      end_idx_reg[end1_slot] <= walk_end_idx[DIM_W+:DIM_W];
+      end_ptr_reg[end1_slot] <= walk_end_ptr[ADDR_W+:ADDR_W];
     end
   end
 
-  // request register
+  // request arbitration, alternating between the walkers; a request that has been offered
+  // keeps the port until it is taken
+  reg  grant_last_reg;
+  reg  hold_reg;
+  reg  hold_walker_reg;
+
+  wire both = walk_rq_valid[0] && walk_rq_valid[1];
+  wire pick = hold_reg ? hold_walker_reg : (both ? !grant_last_reg : walk_rq_valid[1]);
+  wire accept = rq_valid && rq_ready;
+
+  assign walk_rq_ready = {rq_ready && pick, rq_ready && !pick};
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      out_valid_reg <= 1'b0;
-    end else if (out_free) begin
-      out_valid_reg <= walk_emit;
+      grant_last_reg <= 1'b0;
+      hold_reg       <= 1'b0;
+    end else begin
+      hold_reg <= rq_valid && !rq_ready;
+      if (accept) begin
+        grant_last_reg <= pick;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (walk_emit) begin
-      out_addr_reg      <= run_open_reg ? run_addr_reg : walk_addr_reg;
-      out_bytes_reg     <= walk_bytes;
-      out_job_reg       <= walk_job_reg;
-      out_dest_addr_reg <= run_open_reg ? run_dest_reg : walk_dest;
-      out_last_reg      <= walk_last;
-      out_half_reg      <= walk_half_reg;
-      out_kind_reg      <= walk_kind_reg;
-      out_count_reg     <= walk_count_reg + 11'd1;
-      case (walk_kind_reg)
-        `BMX_LD_A: out_dest_reg <= `BMX_DEST_SPAD_A;
-        `BMX_LD_B: out_dest_reg <= `BMX_DEST_SPAD_B;
-        `BMX_LD_SCALE_A: out_dest_reg <= `BMX_DEST_SCALE_A;
-        default: out_dest_reg <= `BMX_DEST_SCALE_B;
-      endcase
-      out_pitch_reg <= walk_scale ? 5'd0 : walk_pitch_reg;
-      out_wrap_reg  <= walk_scale ? 3'd0 : walk_wrap;
-    end
+    hold_walker_reg <= pick;
   end
 
   // issue report
-  wire out_accept = rq_valid && rq_ready;
+  wire accept_last = accept && walk_rq_last[pick];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       issued_reg <= 1'b0;
     end else begin
-      issued_reg <= out_accept && out_last_reg;
+      issued_reg <= accept_last;
     end
   end
 
   always @(posedge clk) begin
-    if (out_accept && out_last_reg) begin
-      issued_half_reg  <= out_half_reg;
-      issued_kind_reg  <= out_kind_reg;
-      issued_count_reg <= out_count_reg;
+    if (accept_last) begin
+      issued_half_reg  <= walk_rq_half[pick];
+      issued_kind_reg  <= walk_rq_kind[pick*`BMX_LD_KIND_W+:`BMX_LD_KIND_W];
+      issued_count_reg <= walk_rq_count[pick*COUNT_W+:COUNT_W];
     end
   end
 
-  assign rq_valid = out_valid_reg && !out_poisoned;
-  assign rq_addr = out_addr_reg;
-  assign rq_bytes = out_bytes_reg;
-  assign rq_job = out_job_reg;
-  assign rq_dest = out_dest_reg;
-  assign rq_dest_addr = out_dest_addr_reg;
-  assign rq_pitch = out_pitch_reg;
-  assign rq_wrap_bank = out_wrap_reg;
+  assign rq_valid = walk_rq_valid[pick];
+  assign rq_addr = walk_rq_addr[pick*ADDR_W+:ADDR_W];
+  assign rq_bytes = walk_rq_bytes[pick*BYTES_W+:BYTES_W];
+  assign rq_job = walk_rq_job[pick*JOB_W+:JOB_W];
+  assign rq_dest = walk_rq_dest[pick*`BMX_DEST_W+:`BMX_DEST_W];
+  assign rq_dest_addr = walk_rq_dest_addr[pick*`BMX_DEST_ADDR_W+:`BMX_DEST_ADDR_W];
+  assign rq_pitch = walk_rq_pitch[pick*`BMX_PITCH_W+:`BMX_PITCH_W];
+  assign rq_wrap_bank = walk_rq_wrap_bank[pick*`BMX_BANK_W+:`BMX_BANK_W];
 
   assign ld_issued = issued_reg;
   assign ld_issued_half = issued_half_reg;
   assign ld_issued_kind = issued_kind_reg;
   assign ld_issued_count = issued_count_reg;
 
-  assign load_idle = !cmd_valid && !s1_valid_reg && !s2_valid_reg && !walk_active_reg &&
-      !out_valid_reg && !issued_reg;
+  assign load_idle = !s1_valid_reg && !s2_valid_reg && (&walk_idle) && !issued_reg;
 
 endmodule

@@ -29,6 +29,9 @@ module bmx_agen_checker (
     input wire                        agen_idle,
     input wire                        load_start,
     input wire                        load_ptr_known,
+    input wire [     `BMX_ADDR_W-1:0] load_ptr,
+    input wire [      `BMX_DIM_W-1:0] load_col_off,
+    input wire [     `BMX_ADDR_W/2:0] load_addr_low,
     input wire                        store_start,
     input wire                        store_at_end,
     input wire                        store_at_first,
@@ -109,6 +112,9 @@ module bmx_agen_checker (
   // every command starts from a known row pointer
   a_load_ptr :
   assert property (load_start |-> load_ptr_known);
+  a_load_first_byte :
+  assert property (load_start |-> load_addr_low ==
+                   {1'b0, load_ptr[`BMX_ADDR_W/2-1:0]} + `BMX_ADDR_W'(load_col_off));
   a_store_ptr :
   assert property (store_start |-> store_at_end || store_at_first || store_at_base);
 
@@ -164,6 +170,9 @@ bind bmx_agen bmx_agen_checker u_agen_checker (
     .agen_idle      (agen_idle),
     .load_start     (u_load.s2_load),
     .load_ptr_known (u_load.s2_ptr_known),
+    .load_ptr       (u_load.s2_ptr),
+    .load_col_off   (u_load.s2_col_off_reg),
+    .load_addr_low  (u_load.s2_addr_low),
     .store_start    (u_store.s1_load),
     .store_at_end   (u_store.s1_at_end),
     .store_at_first (u_store.s1_at_first),

@@ -40,6 +40,8 @@
 `define BMX_HALF_BANKS 8
 `define BMX_BANK_WORDS 256
 `define BMX_BANK_AW 8
+`define BMX_BANK_W 3
+`define BMX_PITCH_W 5
 `define BMX_A_BANK_OFFSET 3'd0
 `define BMX_B_BANK_OFFSET 3'd4
 `define BMX_KP_MAX 256
@@ -164,7 +166,11 @@
 `define BMX_DEST_VECTOR 3'd6
 `define BMX_DEST_ADDR_W 12
 
-// load kinds from the sequencer
+// load kinds from the sequencer, panel rows and read requests
+`define BMX_LD_KIND_W 2
+`define BMX_LD_ROWS_W 10
+`define BMX_LD_COUNT_W 11
+`define BMX_RQ_BYTES_W 13
 `define BMX_LD_A 2'd0
 `define BMX_LD_B 2'd1
 `define BMX_LD_SCALE_A 2'd2
