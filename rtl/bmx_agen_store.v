@@ -61,6 +61,7 @@ module bmx_agen_store (
   localparam BYTES_W = 13;
   localparam OFF_W = TILE_W + 7;
   localparam [DIM_W-1:0] TILE_ROWS = 16'd32;
+  localparam HALF_W = ADDR_W / 2;
 
   // per-job descriptor fields
   reg  [   DIM_W-1:0] m_reg                                    [0:JOBS-1];
@@ -154,8 +155,12 @@ module bmx_agen_store (
   reg                 s1_c_in_reg;
   reg                 scale_todo_reg;
   reg                 bias_todo_reg;
-  reg  [  ADDR_W-1:0] s1_scale_addr_reg;
-  reg  [  ADDR_W-1:0] s1_bias_addr_reg;
+  reg  [  HALF_W-1:0] s1_scale_lo_reg;
+  reg  [  HALF_W-1:0] s1_scale_hi_reg;
+  reg                 s1_scale_carry_reg;
+  reg  [  HALF_W-1:0] s1_bias_lo_reg;
+  reg  [  HALF_W-1:0] s1_bias_hi_reg;
+  reg                 s1_bias_carry_reg;
   reg  [ BYTES_W-1:0] s1_vector_bytes_reg;
 
   wire [   DIM_W-1:0] cmd_m_left = m_reg[cmd_job] - {cmd_tm, 5'd0};
@@ -168,7 +173,7 @@ module bmx_agen_store (
   wire [   OFF_W-1:0] cmd_col_off = {2'd0, cmd_tn0, 5'd0} << cmd_size;
 
   wire [ BYTES_W-1:0] cmd_vector_bytes = {1'b0, cmd_cols, 2'd0};
-  wire [  ADDR_W-1:0] cmd_vector_off = {{(ADDR_W - TILE_W - 7) {1'b0}}, cmd_tn0, 7'd0};
+  wire [  HALF_W-1:0] cmd_vector_off = {{(HALF_W - TILE_W - 7) {1'b0}}, cmd_tn0, 7'd0};
   wire                cmd_vector = cmd_first && (scale_en_reg[cmd_job] || bias_en_reg[cmd_job]);
 
   wire                walk_active;
@@ -188,16 +193,20 @@ module bmx_agen_store (
 
   always @(posedge clk) begin
     if (cmd_load) begin
-      s1_job_reg          <= cmd_job;
-      s1_tm_reg           <= cmd_tm;
-      s1_rows_reg         <= cmd_rows;
-      s1_bytes_reg        <= cmd_bytes;
-      s1_col_off_reg      <= cmd_col_off;
-      s1_stride_reg       <= c_stride_reg[cmd_job];
-      s1_vector_reg       <= cmd_vector;
-      s1_c_in_reg         <= c_in_reg[cmd_job];
-      s1_scale_addr_reg   <= scale_base_reg[cmd_job] + cmd_vector_off;
-      s1_bias_addr_reg    <= bias_base_reg[cmd_job] + cmd_vector_off;
+      s1_job_reg <= cmd_job;
+      s1_tm_reg <= cmd_tm;
+      s1_rows_reg <= cmd_rows;
+      s1_bytes_reg <= cmd_bytes;
+      s1_col_off_reg <= cmd_col_off;
+      s1_stride_reg <= c_stride_reg[cmd_job];
+      s1_vector_reg <= cmd_vector;
+      s1_c_in_reg <= c_in_reg[cmd_job];
+      {s1_scale_carry_reg, s1_scale_lo_reg} <= {1'b0, scale_base_reg[cmd_job][HALF_W-1:0]} +
+          {1'b0, cmd_vector_off};
+      s1_scale_hi_reg <= scale_base_reg[cmd_job][ADDR_W-1:HALF_W];
+      {s1_bias_carry_reg, s1_bias_lo_reg} <= {1'b0, bias_base_reg[cmd_job][HALF_W-1:0]} +
+          {1'b0, cmd_vector_off};
+      s1_bias_hi_reg <= bias_base_reg[cmd_job][ADDR_W-1:HALF_W];
       s1_vector_bytes_reg <= cmd_vector_bytes;
     end
   end
@@ -209,6 +218,14 @@ module bmx_agen_store (
   wire vector_go = s1_valid_reg && !poison[s1_job_reg] && (scale_todo_reg || bias_todo_reg) &&
       !walk_active && !out_valid_reg && vec_idle && read_free;
   wire vector_scale = scale_todo_reg;
+
+  // vector address, the carry into the high half paid on the way out
+  wire [HALF_W-1:0] vector_hi = vector_scale ? s1_scale_hi_reg : s1_bias_hi_reg;
+  wire vector_carry = vector_scale ? s1_scale_carry_reg : s1_bias_carry_reg;
+  wire [ADDR_W-1:0] vector_addr = {
+    vector_hi + {{(HALF_W - 1) {1'b0}}, vector_carry},
+    vector_scale ? s1_scale_lo_reg : s1_bias_lo_reg
+  };
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -240,6 +257,7 @@ module bmx_agen_store (
   // segment walker
   reg walk_active_reg;
   reg walk_prime_reg;
+  reg walk_close_reg;
   reg [JOB_W-1:0] walk_job_reg;
   reg [TILE_W-1:0] walk_tm_reg;
   reg [5:0] walk_rows_reg;
@@ -247,8 +265,12 @@ module bmx_agen_store (
   reg [BYTES_W-1:0] walk_bytes_reg;
   reg [OFF_W-1:0] walk_col_off_reg;
   reg [STRIDE_W-1:0] walk_stride_reg;
-  reg [ADDR_W-1:0] walk_ptr_reg;
-  reg [ADDR_W-1:0] walk_addr_reg;
+  reg [HALF_W-1:0] walk_ptr_lo_reg;
+  reg [HALF_W-1:0] walk_ptr_hi_reg;
+  reg walk_ptr_carry_reg;
+  reg [HALF_W-1:0] walk_addr_lo_reg;
+  reg [HALF_W-1:0] walk_addr_hi_reg;
+  reg walk_addr_carry_reg;
   reg walk_vector_reg;
   reg walk_c_in_reg;
   reg [ROW_WORDS_W-1:0] walk_words_reg;
@@ -275,21 +297,44 @@ module bmx_agen_store (
   wire walk_c_ok = !walk_c_in_reg || (read_free && ring_room);
   wire walk_step = walk_active_reg && !walk_prime_reg && !walk_poisoned && out_free && walk_c_ok;
   wire ring_take = walk_step && walk_c_in_reg;
-  wire [ADDR_W-1:0] walk_stride_ext = {{(ADDR_W - STRIDE_W) {1'b0}}, walk_stride_reg};
-  wire [ADDR_W-1:0] walk_ptr_next = walk_ptr_reg + walk_stride_ext;
 
-  assign walk_active = walk_active_reg;
+  // row pointer and first byte of the row as low half, high half and the carry still owed to
+  // the high half, so that a step holds one 24-bit add
+  wire [HALF_W:0] walk_ptr_low_sum = {1'b0, walk_ptr_lo_reg} + {1'b0, walk_stride_reg[HALF_W-1:0]};
+  wire [HALF_W-1:0] walk_ptr_hi_next = walk_ptr_hi_reg +
+      {{(2 * HALF_W - STRIDE_W) {1'b0}}, walk_stride_reg[STRIDE_W-1:HALF_W]} +
+      {{(HALF_W - 1) {1'b0}}, walk_ptr_carry_reg};
+  wire [HALF_W:0] walk_addr_low_sum = {1'b0, walk_addr_lo_reg} +
+      {1'b0, walk_stride_reg[HALF_W-1:0]};
+  wire [HALF_W-1:0] walk_addr_hi_next = walk_addr_hi_reg +
+      {{(2 * HALF_W - STRIDE_W) {1'b0}}, walk_stride_reg[STRIDE_W-1:HALF_W]} +
+      {{(HALF_W - 1) {1'b0}}, walk_addr_carry_reg};
+  wire [HALF_W:0] walk_prime_sum = {1'b0, walk_ptr_lo_reg} +
+      {{(HALF_W - OFF_W + 1) {1'b0}}, walk_col_off_reg};
+  wire [ADDR_W-1:0] walk_ptr = {
+    walk_ptr_hi_reg + {{(HALF_W - 1) {1'b0}}, walk_ptr_carry_reg}, walk_ptr_lo_reg
+  };
+  wire [ADDR_W-1:0] walk_addr = {
+    walk_addr_hi_reg + {{(HALF_W - 1) {1'b0}}, walk_addr_carry_reg}, walk_addr_lo_reg
+  };
+
+  // the walker stays busy for one cycle after its last row to write the resolved end pointer
+  assign walk_active = walk_active_reg || walk_close_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       walk_active_reg <= 1'b0;
       walk_prime_reg  <= 1'b0;
+      walk_close_reg  <= 1'b0;
     end else if (s1_load) begin
       walk_active_reg <= 1'b1;
       walk_prime_reg  <= 1'b1;
+      walk_close_reg  <= 1'b0;
     end else if (walk_active_reg && walk_poisoned) begin
       walk_active_reg <= 1'b0;
+      walk_close_reg  <= 1'b0;
     end else begin
+      walk_close_reg <= walk_step && walk_last;
       if (walk_prime_reg) begin
         walk_prime_reg <= 1'b0;
       end
@@ -301,23 +346,31 @@ module bmx_agen_store (
 
   always @(posedge clk) begin
     if (s1_load) begin
-      walk_job_reg     <= s1_job_reg;
-      walk_tm_reg      <= s1_tm_reg;
-      walk_rows_reg    <= s1_rows_reg;
-      walk_row_reg     <= 5'd0;
-      walk_bytes_reg   <= s1_bytes_reg;
-      walk_col_off_reg <= s1_col_off_reg;
-      walk_stride_reg  <= s1_stride_reg;
-      walk_ptr_reg     <= s1_ptr;
-      walk_vector_reg  <= s1_vector_reg;
-      walk_c_in_reg    <= s1_c_in_reg;
-      walk_words_reg   <= s1_words[ROW_WORDS_W-1:0];
+      walk_job_reg       <= s1_job_reg;
+      walk_tm_reg        <= s1_tm_reg;
+      walk_rows_reg      <= s1_rows_reg;
+      walk_row_reg       <= 5'd0;
+      walk_bytes_reg     <= s1_bytes_reg;
+      walk_col_off_reg   <= s1_col_off_reg;
+      walk_stride_reg    <= s1_stride_reg;
+      walk_ptr_lo_reg    <= s1_ptr[HALF_W-1:0];
+      walk_ptr_hi_reg    <= s1_ptr[ADDR_W-1:HALF_W];
+      walk_ptr_carry_reg <= 1'b0;
+      walk_vector_reg    <= s1_vector_reg;
+      walk_c_in_reg      <= s1_c_in_reg;
+      walk_words_reg     <= s1_words[ROW_WORDS_W-1:0];
     end else if (walk_prime_reg) begin
-      walk_addr_reg <= walk_ptr_reg + {{(ADDR_W - OFF_W) {1'b0}}, walk_col_off_reg};
+      walk_addr_lo_reg    <= walk_prime_sum[HALF_W-1:0];
+      walk_addr_hi_reg    <= walk_ptr_hi_reg;
+      walk_addr_carry_reg <= walk_prime_sum[HALF_W];
     end else if (walk_step) begin
-      walk_row_reg  <= walk_row_reg + 5'd1;
-      walk_ptr_reg  <= walk_ptr_next;
-      walk_addr_reg <= walk_addr_reg + walk_stride_ext;
+      walk_row_reg        <= walk_row_reg + 5'd1;
+      walk_ptr_lo_reg     <= walk_ptr_low_sum[HALF_W-1:0];
+      walk_ptr_hi_reg     <= walk_ptr_hi_next;
+      walk_ptr_carry_reg  <= walk_ptr_low_sum[HALF_W];
+      walk_addr_lo_reg    <= walk_addr_low_sum[HALF_W-1:0];
+      walk_addr_hi_reg    <= walk_addr_hi_next;
+      walk_addr_carry_reg <= walk_addr_low_sum[HALF_W];
     end
   end
 
@@ -356,13 +409,13 @@ module bmx_agen_store (
   always @(posedge clk) begin
     if (vector_go) begin
       read_job_reg       <= s1_job_reg;
-      read_addr_reg      <= vector_scale ? s1_scale_addr_reg : s1_bias_addr_reg;
+      read_addr_reg      <= vector_addr;
       read_bytes_reg     <= s1_vector_bytes_reg;
       read_dest_reg      <= `BMX_DEST_VECTOR;
       read_dest_addr_reg <= vector_scale ? {DEST_ADDR_W{1'b0}} : BIAS_WORD;
     end else if (ring_take) begin
       read_job_reg       <= walk_job_reg;
-      read_addr_reg      <= walk_addr_reg;
+      read_addr_reg      <= walk_addr;
       read_bytes_reg     <= walk_bytes_reg;
       read_dest_reg      <= `BMX_DEST_C_IN;
       read_dest_addr_reg <= {{(DEST_ADDR_W - RING_AW) {1'b0}}, ring_write_ptr_reg};
@@ -389,9 +442,9 @@ module bmx_agen_store (
       first_idx_reg[s1_job_reg] <= s1_tm_reg;
       first_ptr_reg[s1_job_reg] <= s1_ptr;
     end
-    if (walk_step && walk_last) begin
+    if (walk_close_reg) begin
       end_idx_reg[walk_job_reg] <= walk_tm_reg + 1'b1;
-      end_ptr_reg[walk_job_reg] <= walk_ptr_next;
+      end_ptr_reg[walk_job_reg] <= walk_ptr;
       if (!returned_reg[walk_job_reg]) begin
         last_idx_reg[walk_job_reg] <= walk_tm_reg + 1'b1;
       end
@@ -429,7 +482,7 @@ module bmx_agen_store (
   always @(posedge clk) begin
     if (walk_step) begin
       out_job_reg <= walk_job_reg;
-      out_addr_reg <= walk_addr_reg;
+      out_addr_reg <= walk_addr;
       out_bytes_reg <= walk_bytes_reg;
       out_row_reg <= walk_row_reg;
       out_last_reg <= walk_last;
@@ -445,7 +498,7 @@ module bmx_agen_store (
   assign seg_last = out_last_reg;
   assign seg_vector = out_vector_reg;
 
-  assign store_idle = !cmd_valid && !s1_valid_reg && !walk_active_reg && !out_valid_reg &&
+  assign store_idle = !cmd_valid && !s1_valid_reg && !walk_active && !out_valid_reg &&
       !read_valid_reg;
 
 endmodule
