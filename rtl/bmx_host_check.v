@@ -19,7 +19,7 @@ module bmx_host_check (
   localparam STRIDE_W = `BMX_STRIDE_W;
   localparam GROUP_W = 12;
   localparam ADDEND_W = DIM_W + 2;
-  localparam STAGES = 4;
+  localparam STAGES = 2;
   localparam [DIM_W-1:0] DIM_ONE = {{(DIM_W - 1) {1'b0}}, 1'b1};
 
   // descriptor fields
@@ -101,8 +101,6 @@ module bmx_host_check (
   reg [ADDEND_W-1:0] sb_last_byte_reg;
   reg [ADDEND_W-1:0] vector_last_byte_reg;
 
-  wire step = stage_reg[0];
-
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       stage_reg <= {STAGES{1'b0}};
@@ -154,7 +152,6 @@ module bmx_host_check (
   ) u_a_mul (
       .clk  (clk),
       .load (start),
-      .step (step),
       .mult (a_rows_less),
       .mcand(a_stride),
       .sum  (a_sum),
@@ -167,7 +164,6 @@ module bmx_host_check (
   ) u_b_mul (
       .clk  (clk),
       .load (start),
-      .step (step),
       .mult (b_rows_less),
       .mcand(b_stride),
       .sum  (b_sum),
@@ -180,7 +176,6 @@ module bmx_host_check (
   ) u_c_mul (
       .clk  (clk),
       .load (start),
-      .step (step),
       .mult (m_less),
       .mcand(c_stride),
       .sum  (c_sum),
@@ -193,7 +188,6 @@ module bmx_host_check (
   ) u_sa_mul (
       .clk  (clk),
       .load (start),
-      .step (step),
       .mult (groups_less),
       .mcand(dim_m),
       .sum  (sa_sum),
@@ -206,7 +200,6 @@ module bmx_host_check (
   ) u_sb_mul (
       .clk  (clk),
       .load (start),
-      .step (step),
       .mult (groups_less),
       .mcand(dim_n),
       .sum  (sb_sum),

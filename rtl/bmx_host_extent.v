@@ -11,12 +11,13 @@ module bmx_host_extent #(
     output wire                   over
 );
 
-  // the last byte is base + sum + carry + addend, resolved in two add stages, and an
-  // operand ends past 2^48 when its last byte lies at or above 2^48
+  // the last byte is base + sum + carry + addend, and an operand ends past 2^48 when its
+  // last byte lies at or above 2^48; the two halves of the final add run side by side, the
+  // high half for both values of the low carry
   localparam TOTAL_W = `BMX_ADDR_W + 2;
   localparam LOW_W = TOTAL_W / 2;
   localparam HIGH_W = TOTAL_W - LOW_W;
-  localparam [HIGH_W-1:0] LIMIT = {{(HIGH_W - 1) {1'b0}}, 1'b1} << (`BMX_ADDR_W - LOW_W);
+  localparam LIMIT_BIT = `BMX_ADDR_W - LOW_W;
 
   wire [TOTAL_W-1:0] base_ext = {2'b00, base};
   wire [TOTAL_W-1:0] sum_ext = {2'b00, sum};
@@ -34,19 +35,17 @@ module bmx_host_extent #(
   // low half, carry out only
   wire low_carry = (second_sum[LOW_W-1:0] > ~second_carry[LOW_W-1:0]);
 
-  reg [HIGH_W-1:0] high_sum_reg;
-  reg [HIGH_W-1:0] high_carry_reg;
-  reg low_carry_reg;
+  // high half without the low carry; with it the total reaches the limit one below
+  wire [HIGH_W:0] high_total = {1'b0, second_sum[TOTAL_W-1:LOW_W]} +
+      {1'b0, second_carry[TOTAL_W-1:LOW_W]};
+  wire high_upper = (high_total[HIGH_W:LIMIT_BIT] != {(HIGH_W - LIMIT_BIT + 1) {1'b0}});
+  wire over_without = high_upper;
+  wire over_with = high_upper || (&high_total[LIMIT_BIT-1:0]);
+
   reg over_reg;
 
-  // high half, with the low carry entering as a carry-in of one adder
-  wire [HIGH_W:0] high_total = {high_sum_reg, low_carry_reg} + {high_carry_reg, low_carry_reg};
-
   always @(posedge clk) begin
-    high_sum_reg   <= second_sum[TOTAL_W-1:LOW_W];
-    high_carry_reg <= second_carry[TOTAL_W-1:LOW_W];
-    low_carry_reg  <= low_carry;
-    over_reg       <= (high_total >= {LIMIT, 1'b0});
+    over_reg <= low_carry ? over_with : over_without;
   end
 
   assign over = over_reg;

@@ -4,51 +4,62 @@ module bmx_host_mul #(
 ) (
     input  wire                      clk,
     input  wire                      load,
-    input  wire                      step,
     input  wire [        MULT_W-1:0] mult,
     input  wire [       MCAND_W-1:0] mcand,
     output wire [MULT_W+MCAND_W-1:0] sum,
     output wire [MULT_W+MCAND_W-1:0] carry
 );
 
-  // the multiplier is taken in two digits, most significant first, and the partial products
-  // stay in carry-save form so that a step holds no carry chain; the first digit is taken
-  // in the load cycle
+  // the partial products of the two halves of the multiplier are summed in two carry-save
+  // chains side by side and merged by a 4:2 step, so the product leaves in carry-save form
+  // one cycle after the load and holds no carry chain
   localparam PROD_W = MULT_W + MCAND_W;
-  localparam DIGIT_W = MULT_W / 2;
+  localparam LOW_W = MULT_W / 2;
+  localparam HIGH_W = MULT_W - LOW_W;
 
-  reg [MULT_W-1:0] mult_reg;
-  reg [PROD_W-1:0] mcand_reg;
-  reg [PROD_W-1:0] sum_reg;
-  reg [PROD_W-1:0] carry_reg;
+  wire [PROD_W-1:0] mcand_ext = {{MULT_W{1'b0}}, mcand};
+  wire [PROD_W-1:0] low_sum[0:LOW_W];
+  wire [PROD_W-1:0] low_carry[0:LOW_W];
+  wire [PROD_W-1:0] high_sum[0:HIGH_W];
+  wire [PROD_W-1:0] high_carry[0:HIGH_W];
 
-  wire [MULT_W-1:0] mult_now = load ? mult : mult_reg;
-  wire [PROD_W-1:0] mcand_now = load ? {{MULT_W{1'b0}}, mcand} : mcand_reg;
-  wire [DIGIT_W-1:0] digit = mult_now[MULT_W-1-:DIGIT_W];
-  wire [PROD_W-1:0] chain_sum[0:DIGIT_W];
-  wire [PROD_W-1:0] chain_carry[0:DIGIT_W];
+  assign low_sum[0]    = {PROD_W{1'b0}};
+  assign low_carry[0]  = {PROD_W{1'b0}};
+  assign high_sum[0]   = {PROD_W{1'b0}};
+  assign high_carry[0] = {PROD_W{1'b0}};
 
-  assign chain_sum[0]   = load ? {PROD_W{1'b0}} : (sum_reg << DIGIT_W);
-  assign chain_carry[0] = load ? {PROD_W{1'b0}} : (carry_reg << DIGIT_W);
-
-  // carry-save chain over the digit bits
   genvar b;
   generate
-    for (b = 0; b < DIGIT_W; b = b + 1) begin : g_bit
-      wire [PROD_W-1:0] partial = digit[b] ? (mcand_now << b) : {PROD_W{1'b0}};
-      assign chain_sum[b+1] = chain_sum[b] ^ chain_carry[b] ^ partial;
-      assign chain_carry[b+1] = ((chain_sum[b] & chain_carry[b]) |
-                                 (chain_sum[b] & partial) |
-                                 (chain_carry[b] & partial)) << 1;
+    for (b = 0; b < LOW_W; b = b + 1) begin : g_low
+      wire [PROD_W-1:0] partial = mult[b] ? (mcand_ext << b) : {PROD_W{1'b0}};
+      assign low_sum[b+1] = low_sum[b] ^ low_carry[b] ^ partial;
+      assign low_carry[b+1] = ((low_sum[b] & low_carry[b]) | (low_sum[b] & partial) |
+                               (low_carry[b] & partial)) << 1;
+    end
+    for (b = 0; b < HIGH_W; b = b + 1) begin : g_high
+      wire [PROD_W-1:0] partial = mult[LOW_W+b] ? (mcand_ext << (LOW_W + b)) : {PROD_W{1'b0}};
+      assign high_sum[b+1] = high_sum[b] ^ high_carry[b] ^ partial;
+      assign high_carry[b+1] = ((high_sum[b] & high_carry[b]) | (high_sum[b] & partial) |
+                                (high_carry[b] & partial)) << 1;
     end
   endgenerate
 
+  // 4:2 merge
+  wire [PROD_W-1:0] merge_sum = low_sum[LOW_W] ^ low_carry[LOW_W] ^ high_sum[HIGH_W];
+  wire [PROD_W-1:0] merge_carry = ((low_sum[LOW_W] & low_carry[LOW_W]) |
+                                   (low_sum[LOW_W] & high_sum[HIGH_W]) |
+                                   (low_carry[LOW_W] & high_sum[HIGH_W])) << 1;
+  wire [PROD_W-1:0] final_sum = merge_sum ^ merge_carry ^ high_carry[HIGH_W];
+  wire [PROD_W-1:0] final_carry = ((merge_sum & merge_carry) | (merge_sum & high_carry[HIGH_W]) |
+                                   (merge_carry & high_carry[HIGH_W])) << 1;
+
+  reg [PROD_W-1:0] sum_reg;
+  reg [PROD_W-1:0] carry_reg;
+
   always @(posedge clk) begin
-    if (load || step) begin
-      mult_reg  <= mult_now << DIGIT_W;
-      mcand_reg <= mcand_now;
-      sum_reg   <= chain_sum[DIGIT_W];
-      carry_reg <= chain_carry[DIGIT_W];
+    if (load) begin
+      sum_reg   <= final_sum;
+      carry_reg <= final_carry;
     end
   end
 
