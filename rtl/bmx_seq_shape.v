@@ -58,53 +58,44 @@ module bmx_seq_shape (
     end
   endfunction
 
-  // stage 1: tile counts
+  // stage 1: tile counts and block shape
   reg s1_valid_reg;
   reg [`BMX_JOB_W-1:0] s1_job_reg;
   reg [TILES_W-1:0] s1_mt_reg;
   reg [TILES_W-1:0] s1_nt_reg;
   reg [2:0] s1_format_reg;
+  reg [SHAPE_W-1:0] s1_bm_reg;
+  reg [SHAPE_W-1:0] s1_bn_reg;
 
-  // stage 2: block shape
+  // stage 2: panel depth
   reg s2_valid_reg;
   reg [`BMX_JOB_W-1:0] s2_job_reg;
   reg [TILES_W-1:0] s2_mt_reg;
   reg [TILES_W-1:0] s2_nt_reg;
-  reg [2:0] s2_format_reg;
   reg [SHAPE_W-1:0] s2_bm_reg;
   reg [SHAPE_W-1:0] s2_bn_reg;
-
-  // stage 3: panel depth
-  reg s3_valid_reg;
-  reg [`BMX_JOB_W-1:0] s3_job_reg;
-  reg [TILES_W-1:0] s3_mt_reg;
-  reg [TILES_W-1:0] s3_nt_reg;
-  reg [SHAPE_W-1:0] s3_bm_reg;
-  reg [SHAPE_W-1:0] s3_bn_reg;
-  reg [8:0] s3_kp_reg;
-  reg [7:0] s3_a_words_reg;
+  reg [8:0] s2_kp_reg;
+  reg [7:0] s2_a_words_reg;
 
   // the rule widens bn when bm is short and then bm when bn is short; since
   // floor(16/x) is at least 4, bn ends below 4 exactly when Nt does, so both
   // widenings are taken side by side from Mt and Nt
-  wire s1_m_short = (s1_mt_reg < {7'd0, EDGE_TILES});
-  wire s1_n_short = (s1_nt_reg < {7'd0, EDGE_TILES});
-  wire [SHAPE_W-1:0] s2_bm_next = clamp_tiles(
-      s1_mt_reg, s1_n_short ? sixteen_over(s1_nt_reg[1:0]) : EDGE_TILES
-  );
-  wire [SHAPE_W-1:0] s2_bn_next = clamp_tiles(
-      s1_nt_reg, s1_m_short ? sixteen_over(s1_mt_reg[1:0]) : EDGE_TILES
-  );
+  wire [TILES_W-1:0] in_mt = tiles_of(in_m);
+  wire [TILES_W-1:0] in_nt = tiles_of(in_n);
+  wire in_m_short = (in_mt < {7'd0, EDGE_TILES});
+  wire in_n_short = (in_nt < {7'd0, EDGE_TILES});
+  wire [SHAPE_W-1:0] in_bm = clamp_tiles(in_mt, in_n_short ? sixteen_over(in_nt[1:0]) : EDGE_TILES);
+  wire [SHAPE_W-1:0] in_bn = clamp_tiles(in_nt, in_m_short ? sixteen_over(in_mt[1:0]) : EDGE_TILES);
 
   wire [8:0] table_kp;
   wire [7:0] table_a_words;
 
   bmx_kp_table u_kp_table (
-      .bm     (s2_bm_reg),
-      .bn     (s2_bn_reg),
-      .mx     (s2_format_reg[2]),
-      .trans_a(s2_format_reg[1]),
-      .trans_b(s2_format_reg[0]),
+      .bm     (s1_bm_reg),
+      .bn     (s1_bn_reg),
+      .mx     (s1_format_reg[2]),
+      .trans_a(s1_format_reg[1]),
+      .trans_b(s1_format_reg[0]),
       .kp     (table_kp),
       .a_words(table_a_words)
   );
@@ -114,45 +105,38 @@ module bmx_seq_shape (
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
-      s3_valid_reg <= 1'b0;
     end else begin
       s1_valid_reg <= in_valid;
       s2_valid_reg <= s1_valid_reg;
-      s3_valid_reg <= s2_valid_reg;
     end
   end
 
   // data
   always @(posedge clk) begin
     s1_job_reg     <= in_job;
-    s1_mt_reg      <= tiles_of(in_m);
-    s1_nt_reg      <= tiles_of(in_n);
+    s1_mt_reg      <= in_mt;
+    s1_nt_reg      <= in_nt;
     s1_format_reg  <= {in_mx, in_trans_a, in_trans_b};
+    s1_bm_reg      <= in_bm;
+    s1_bn_reg      <= in_bn;
 
     s2_job_reg     <= s1_job_reg;
     s2_mt_reg      <= s1_mt_reg;
     s2_nt_reg      <= s1_nt_reg;
-    s2_format_reg  <= s1_format_reg;
-    s2_bm_reg      <= s2_bm_next;
-    s2_bn_reg      <= s2_bn_next;
-
-    s3_job_reg     <= s2_job_reg;
-    s3_mt_reg      <= s2_mt_reg;
-    s3_nt_reg      <= s2_nt_reg;
-    s3_bm_reg      <= s2_bm_reg;
-    s3_bn_reg      <= s2_bn_reg;
-    s3_kp_reg      <= table_kp;
-    s3_a_words_reg <= table_a_words;
+    s2_bm_reg      <= s1_bm_reg;
+    s2_bn_reg      <= s1_bn_reg;
+    s2_kp_reg      <= table_kp;
+    s2_a_words_reg <= table_a_words;
   end
 
-  assign out_valid   = s3_valid_reg;
-  assign out_job     = s3_job_reg;
-  assign out_mt      = s3_mt_reg;
-  assign out_nt      = s3_nt_reg;
-  assign out_bm      = s3_bm_reg;
-  assign out_bn      = s3_bn_reg;
-  assign out_kp      = s3_kp_reg;
-  assign out_a_words = s3_a_words_reg;
-  assign busy        = s1_valid_reg | s2_valid_reg | s3_valid_reg;
+  assign out_valid   = s2_valid_reg;
+  assign out_job     = s2_job_reg;
+  assign out_mt      = s2_mt_reg;
+  assign out_nt      = s2_nt_reg;
+  assign out_bm      = s2_bm_reg;
+  assign out_bn      = s2_bn_reg;
+  assign out_kp      = s2_kp_reg;
+  assign out_a_words = s2_a_words_reg;
+  assign busy        = s1_valid_reg | s2_valid_reg;
 
 endmodule
