@@ -16,30 +16,30 @@ module bmx_agen_load (
     input  wire                       ld_valid,
     output wire                       ld_ready,
     input  wire [     `BMX_JOB_W-1:0] ld_job,
-    input  wire [ `BMX_LD_KIND_W-1:0] ld_kind,
+    input  wire [    `BMX_KIND_W-1:0] ld_kind,
     input  wire                       ld_half,
     input  wire [`BMX_TILE_IDX_W-1:0] ld_tm0,
     input  wire [`BMX_TILE_IDX_W-1:0] ld_tn0,
-    input  wire [                4:0] ld_bm,
-    input  wire [                4:0] ld_bn,
+    input  wire [   `BMX_BLOCK_W-1:0] ld_bm,
+    input  wire [   `BMX_BLOCK_W-1:0] ld_bn,
     input  wire [     `BMX_DIM_W-1:0] ld_k0,
-    input  wire [                8:0] ld_kv,
+    input  wire [      `BMX_KP_W-1:0] ld_kv,
     input  wire [   `BMX_PITCH_W-1:0] ld_pitch,
     input  wire [   `BMX_BANK_AW-1:0] ld_base,
     output wire                       ld_issued,
     output wire                       ld_issued_half,
-    output wire [ `BMX_LD_KIND_W-1:0] ld_issued_kind,
-    output wire [`BMX_LD_COUNT_W-1:0] ld_issued_count,
+    output wire [    `BMX_KIND_W-1:0] ld_issued_kind,
+    output wire [   `BMX_ISSUE_W-1:0] ld_issued_count,
 
     output wire                        rq_valid,
     input  wire                        rq_ready,
     output wire [     `BMX_ADDR_W-1:0] rq_addr,
-    output wire [ `BMX_RQ_BYTES_W-1:0] rq_bytes,
+    output wire [    `BMX_BYTES_W-1:0] rq_bytes,
     output wire [      `BMX_JOB_W-1:0] rq_job,
     output wire [     `BMX_DEST_W-1:0] rq_dest,
     output wire [`BMX_DEST_ADDR_W-1:0] rq_dest_addr,
     output wire [    `BMX_PITCH_W-1:0] rq_pitch,
-    output wire [     `BMX_BANK_W-1:0] rq_wrap_bank,
+    output wire [`BMX_HALF_BANK_W-1:0] rq_wrap_bank,
 
     output wire load_idle
 );
@@ -51,9 +51,9 @@ module bmx_agen_load (
   localparam TILE_W = `BMX_TILE_IDX_W;
   localparam JOBS = `BMX_JOBS;
   localparam SLOTS = 4 * JOBS;
-  localparam ROWS_W = `BMX_LD_ROWS_W;
-  localparam BYTES_W = `BMX_RQ_BYTES_W;
-  localparam COUNT_W = `BMX_LD_COUNT_W;
+  localparam ROWS_W = `BMX_PANEL_ROWS_W;
+  localparam BYTES_W = `BMX_BYTES_W;
+  localparam COUNT_W = `BMX_ISSUE_W;
   localparam WALKERS = 2;
   localparam HALF_W = ADDR_W / 2;
   localparam [1:0] SLOT_A = `BMX_LD_A;
@@ -62,25 +62,23 @@ module bmx_agen_load (
   localparam [1:0] SLOT_SCALE_B = `BMX_LD_SCALE_B;
 
   // per-job descriptor fields
-  reg                    mx_reg      [ 0:JOBS-1];
-  reg                    trans_a_reg [ 0:JOBS-1];
-  reg                    trans_b_reg [ 0:JOBS-1];
-  reg     [   DIM_W-1:0] m_reg       [ 0:JOBS-1];
-  reg     [   DIM_W-1:0] n_reg       [ 0:JOBS-1];
-  reg     [  ADDR_W-1:0] a_base_reg  [ 0:JOBS-1];
-  reg     [  ADDR_W-1:0] b_base_reg  [ 0:JOBS-1];
-  reg     [  ADDR_W-1:0] sa_base_reg [ 0:JOBS-1];
-  reg     [  ADDR_W-1:0] sb_base_reg [ 0:JOBS-1];
-  reg     [STRIDE_W-1:0] a_stride_reg[ 0:JOBS-1];
-  reg     [STRIDE_W-1:0] b_stride_reg[ 0:JOBS-1];
+  reg                mx_reg      [ 0:JOBS-1];
+  reg                trans_a_reg [ 0:JOBS-1];
+  reg                trans_b_reg [ 0:JOBS-1];
+  reg [   DIM_W-1:0] m_reg       [ 0:JOBS-1];
+  reg [   DIM_W-1:0] n_reg       [ 0:JOBS-1];
+  reg [  ADDR_W-1:0] a_base_reg  [ 0:JOBS-1];
+  reg [  ADDR_W-1:0] b_base_reg  [ 0:JOBS-1];
+  reg [  ADDR_W-1:0] sa_base_reg [ 0:JOBS-1];
+  reg [  ADDR_W-1:0] sb_base_reg [ 0:JOBS-1];
+  reg [STRIDE_W-1:0] a_stride_reg[ 0:JOBS-1];
+  reg [STRIDE_W-1:0] b_stride_reg[ 0:JOBS-1];
 
   // row pointers per job and slot (A, B, A scales, B scales)
-  reg     [   DIM_W-1:0] cur_idx_reg [0:SLOTS-1];
-  reg     [  ADDR_W-1:0] cur_ptr_reg [0:SLOTS-1];
-  reg     [   DIM_W-1:0] end_idx_reg [0:SLOTS-1];
-  reg     [  ADDR_W-1:0] end_ptr_reg [0:SLOTS-1];
-
-  integer                i;
+  reg [   DIM_W-1:0] cur_idx_reg [0:SLOTS-1];
+  reg [  ADDR_W-1:0] cur_ptr_reg [0:SLOTS-1];
+  reg [   DIM_W-1:0] end_idx_reg [0:SLOTS-1];
+  reg [  ADDR_W-1:0] end_ptr_reg [0:SLOTS-1];
 
   always @(posedge clk) begin
     if (ctx_valid) begin
@@ -99,63 +97,63 @@ module bmx_agen_load (
   end
 
   // commands enter stage 1 directly, the sequencer's command register being the queue
-  wire                      cmd_valid = ld_valid;
-  wire [         JOB_W-1:0] cmd_job = ld_job;
-  wire [               1:0] cmd_kind = ld_kind;
-  wire                      cmd_half = ld_half;
-  wire [        TILE_W-1:0] cmd_tm0 = ld_tm0;
-  wire [        TILE_W-1:0] cmd_tn0 = ld_tn0;
-  wire [               4:0] cmd_bm = ld_bm;
-  wire [               4:0] cmd_bn = ld_bn;
-  wire [         DIM_W-1:0] cmd_k0 = ld_k0;
-  wire [               8:0] cmd_kv = ld_kv;
-  wire [               4:0] cmd_pitch = ld_pitch;
-  wire [  `BMX_BANK_AW-1:0] cmd_base = ld_base;
+  wire                    cmd_valid = ld_valid;
+  wire [       JOB_W-1:0] cmd_job = ld_job;
+  wire [             1:0] cmd_kind = ld_kind;
+  wire                    cmd_half = ld_half;
+  wire [      TILE_W-1:0] cmd_tm0 = ld_tm0;
+  wire [      TILE_W-1:0] cmd_tn0 = ld_tn0;
+  wire [             4:0] cmd_bm = ld_bm;
+  wire [             4:0] cmd_bn = ld_bn;
+  wire [       DIM_W-1:0] cmd_k0 = ld_k0;
+  wire [             8:0] cmd_kv = ld_kv;
+  wire [             4:0] cmd_pitch = ld_pitch;
+  wire [`BMX_BANK_AW-1:0] cmd_base = ld_base;
 
   // setup stage 1: descriptor lookup and edge distances
-  reg                       s1_valid_reg;
-  reg  [         JOB_W-1:0] s1_job_reg;
-  reg  [               1:0] s1_kind_reg;
-  reg                       s1_half_reg;
-  reg  [        TILE_W-1:0] s1_tm0_reg;
-  reg  [        TILE_W-1:0] s1_tn0_reg;
-  reg  [               4:0] s1_bm_reg;
-  reg  [               4:0] s1_bn_reg;
-  reg  [         DIM_W-1:0] s1_k0_reg;
-  reg  [               8:0] s1_kv_reg;
-  reg  [               4:0] s1_pitch_reg;
-  reg  [  `BMX_BANK_AW-1:0] s1_base_reg;
-  reg                       s1_mx_reg;
-  reg                       s1_trans_reg;
-  reg  [         DIM_W-1:0] s1_m_left_reg;
-  reg  [         DIM_W-1:0] s1_n_left_reg;
-  reg  [      STRIDE_W-1:0] s1_stride_reg;
+  reg                     s1_valid_reg;
+  reg  [       JOB_W-1:0] s1_job_reg;
+  reg  [             1:0] s1_kind_reg;
+  reg                     s1_half_reg;
+  reg  [      TILE_W-1:0] s1_tm0_reg;
+  reg  [      TILE_W-1:0] s1_tn0_reg;
+  reg  [             4:0] s1_bm_reg;
+  reg  [             4:0] s1_bn_reg;
+  reg  [       DIM_W-1:0] s1_k0_reg;
+  reg  [             8:0] s1_kv_reg;
+  reg  [             4:0] s1_pitch_reg;
+  reg  [`BMX_BANK_AW-1:0] s1_base_reg;
+  reg                     s1_mx_reg;
+  reg                     s1_trans_reg;
+  reg  [       DIM_W-1:0] s1_m_left_reg;
+  reg  [       DIM_W-1:0] s1_n_left_reg;
+  reg  [    STRIDE_W-1:0] s1_stride_reg;
 
   // setup stage 2: rows, row bytes, column offset and start index
-  reg                       s2_valid_reg;
-  reg  [         JOB_W-1:0] s2_job_reg;
-  reg  [               1:0] s2_kind_reg;
-  reg                       s2_half_reg;
-  reg  [               4:0] s2_pitch_reg;
-  reg  [  `BMX_BANK_AW-1:0] s2_base_reg;
-  reg  [        ROWS_W-1:0] s2_rows_reg;
-  reg  [        ROWS_W-1:0] s2_row_bytes_reg;
-  reg  [         DIM_W-1:0] s2_col_off_reg;
-  reg  [         DIM_W-1:0] s2_start_idx_reg;
-  reg  [      STRIDE_W-1:0] s2_stride_reg;
+  reg                     s2_valid_reg;
+  reg  [       JOB_W-1:0] s2_job_reg;
+  reg  [             1:0] s2_kind_reg;
+  reg                     s2_half_reg;
+  reg  [             4:0] s2_pitch_reg;
+  reg  [`BMX_BANK_AW-1:0] s2_base_reg;
+  reg  [      ROWS_W-1:0] s2_rows_reg;
+  reg  [      ROWS_W-1:0] s2_row_bytes_reg;
+  reg  [       DIM_W-1:0] s2_col_off_reg;
+  reg  [       DIM_W-1:0] s2_start_idx_reg;
+  reg  [    STRIDE_W-1:0] s2_stride_reg;
 
   // issue report
-  reg                       issued_reg;
-  reg                       issued_half_reg;
-  reg  [`BMX_LD_KIND_W-1:0] issued_kind_reg;
-  reg  [       COUNT_W-1:0] issued_count_reg;
+  reg                     issued_reg;
+  reg                     issued_half_reg;
+  reg  [ `BMX_KIND_W-1:0] issued_kind_reg;
+  reg  [     COUNT_W-1:0] issued_count_reg;
 
   // stage moves; a and a scales go to walker 0, b and b scales to walker 1
-  wire [       WALKERS-1:0] walk_busy;
-  wire                      s2_walker = s2_kind_reg[0];
-  wire                      s2_take = s2_valid_reg && !walk_busy[s2_walker];
-  wire                      s2_move = !s2_valid_reg || s2_take || poison[s2_job_reg];
-  wire                      s1_move = !s1_valid_reg || s2_move || poison[s1_job_reg];
+  wire [     WALKERS-1:0] walk_busy;
+  wire                    s2_walker = s2_kind_reg[0];
+  wire                    s2_take = s2_valid_reg && !walk_busy[s2_walker];
+  wire                    s2_move = !s2_valid_reg || s2_take || poison[s2_job_reg];
+  wire                    s1_move = !s1_valid_reg || s2_move || poison[s1_job_reg];
   assign ld_ready = s1_move || poison[cmd_job];
 
   wire cmd_load = cmd_valid && s1_move && !poison[cmd_job];
@@ -314,7 +312,7 @@ module bmx_agen_load (
   // walkers
   wire [WALKERS-1:0] walk_end_valid;
   wire [WALKERS*JOB_W-1:0] walk_end_job;
-  wire [WALKERS*`BMX_LD_KIND_W-1:0] walk_end_kind;
+  wire [WALKERS*`BMX_KIND_W-1:0] walk_end_kind;
   wire [WALKERS*DIM_W-1:0] walk_end_idx;
   wire [WALKERS*ADDR_W-1:0] walk_end_ptr;
   wire [WALKERS-1:0] walk_rq_valid;
@@ -325,10 +323,10 @@ module bmx_agen_load (
   wire [WALKERS*`BMX_DEST_W-1:0] walk_rq_dest;
   wire [WALKERS*`BMX_DEST_ADDR_W-1:0] walk_rq_dest_addr;
   wire [WALKERS*`BMX_PITCH_W-1:0] walk_rq_pitch;
-  wire [WALKERS*`BMX_BANK_W-1:0] walk_rq_wrap_bank;
+  wire [WALKERS*`BMX_HALF_BANK_W-1:0] walk_rq_wrap_bank;
   wire [WALKERS-1:0] walk_rq_last;
   wire [WALKERS-1:0] walk_rq_half;
-  wire [WALKERS*`BMX_LD_KIND_W-1:0] walk_rq_kind;
+  wire [WALKERS*`BMX_KIND_W-1:0] walk_rq_kind;
   wire [WALKERS*COUNT_W-1:0] walk_rq_count;
   wire [WALKERS-1:0] walk_idle;
 
@@ -357,7 +355,7 @@ module bmx_agen_load (
           .run_busy      (walk_busy[w]),
           .end_valid     (walk_end_valid[w]),
           .end_job       (walk_end_job[w*JOB_W+:JOB_W]),
-          .end_kind      (walk_end_kind[w*`BMX_LD_KIND_W+:`BMX_LD_KIND_W]),
+          .end_kind      (walk_end_kind[w*`BMX_KIND_W+:`BMX_KIND_W]),
           .end_idx       (walk_end_idx[w*DIM_W+:DIM_W]),
           .end_ptr       (walk_end_ptr[w*ADDR_W+:ADDR_W]),
           .rq_valid      (walk_rq_valid[w]),
@@ -368,10 +366,10 @@ module bmx_agen_load (
           .rq_dest       (walk_rq_dest[w*`BMX_DEST_W+:`BMX_DEST_W]),
           .rq_dest_addr  (walk_rq_dest_addr[w*`BMX_DEST_ADDR_W+:`BMX_DEST_ADDR_W]),
           .rq_pitch      (walk_rq_pitch[w*`BMX_PITCH_W+:`BMX_PITCH_W]),
-          .rq_wrap_bank  (walk_rq_wrap_bank[w*`BMX_BANK_W+:`BMX_BANK_W]),
+          .rq_wrap_bank  (walk_rq_wrap_bank[w*`BMX_HALF_BANK_W+:`BMX_HALF_BANK_W]),
           .rq_last       (walk_rq_last[w]),
           .rq_half       (walk_rq_half[w]),
-          .rq_kind       (walk_rq_kind[w*`BMX_LD_KIND_W+:`BMX_LD_KIND_W]),
+          .rq_kind       (walk_rq_kind[w*`BMX_KIND_W+:`BMX_KIND_W]),
           .rq_count      (walk_rq_count[w*COUNT_W+:COUNT_W]),
           .walk_idle     (walk_idle[w])
       );
@@ -379,12 +377,11 @@ module bmx_agen_load (
   endgenerate
 
   // pointer bookkeeping
-  wire [3:0] end0_slot = {walk_end_job[0+:JOB_W], walk_end_kind[0+:`BMX_LD_KIND_W]};
-  wire [3:0] end1_slot = {
-    walk_end_job[JOB_W+:JOB_W], walk_end_kind[`BMX_LD_KIND_W+:`BMX_LD_KIND_W]
-  };
+  wire [3:0] end0_slot = {walk_end_job[0+:JOB_W], walk_end_kind[0+:`BMX_KIND_W]};
+  wire [3:0] end1_slot = {walk_end_job[JOB_W+:JOB_W], walk_end_kind[`BMX_KIND_W+:`BMX_KIND_W]};
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : cur_idx_update
+    integer i;
     if (ctx_valid) begin
       for (i = 0; i < 4; i = i + 1) begin
         cur_idx_reg[{ctx_job, i[1:0]}] <= {DIM_W{1'b0}};
@@ -471,7 +468,7 @@ module bmx_agen_load (
   always @(posedge clk) begin
     if (accept_last) begin
       issued_half_reg  <= walk_rq_half[pick];
-      issued_kind_reg  <= walk_rq_kind[pick*`BMX_LD_KIND_W+:`BMX_LD_KIND_W];
+      issued_kind_reg  <= walk_rq_kind[pick*`BMX_KIND_W+:`BMX_KIND_W];
       issued_count_reg <= walk_rq_count[pick*COUNT_W+:COUNT_W];
     end
   end
@@ -483,7 +480,7 @@ module bmx_agen_load (
   assign rq_dest = walk_rq_dest[pick*`BMX_DEST_W+:`BMX_DEST_W];
   assign rq_dest_addr = walk_rq_dest_addr[pick*`BMX_DEST_ADDR_W+:`BMX_DEST_ADDR_W];
   assign rq_pitch = walk_rq_pitch[pick*`BMX_PITCH_W+:`BMX_PITCH_W];
-  assign rq_wrap_bank = walk_rq_wrap_bank[pick*`BMX_BANK_W+:`BMX_BANK_W];
+  assign rq_wrap_bank = walk_rq_wrap_bank[pick*`BMX_HALF_BANK_W+:`BMX_HALF_BANK_W];
 
   assign ld_issued = issued_reg;
   assign ld_issued_half = issued_half_reg;

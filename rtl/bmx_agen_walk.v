@@ -8,43 +8,43 @@ module bmx_agen_walk (
     input wire [`BMX_JOBS-1:0] poison,
 
     // run from the setup stage
-    input  wire                      run_load,
-    input  wire [    `BMX_JOB_W-1:0] run_job,
-    input  wire [`BMX_LD_KIND_W-1:0] run_kind,
-    input  wire                      run_half,
-    input  wire [  `BMX_PITCH_W-1:0] run_pitch,
-    input  wire [  `BMX_BANK_AW-1:0] run_base,
-    input  wire [`BMX_LD_ROWS_W-1:0] run_rows,
-    input  wire [`BMX_LD_ROWS_W-1:0] run_row_bytes,
-    input  wire [    `BMX_DIM_W-1:0] run_start_idx,
-    input  wire [ `BMX_STRIDE_W-1:0] run_stride,
-    input  wire                      run_coalesce,
-    input  wire [   `BMX_ADDR_W-1:0] run_ptr,
-    input  wire [ `BMX_ADDR_W/2-1:0] run_addr_low,
-    input  wire                      run_addr_carry,
-    output wire                      run_busy,
+    input  wire                         run_load,
+    input  wire [       `BMX_JOB_W-1:0] run_job,
+    input  wire [      `BMX_KIND_W-1:0] run_kind,
+    input  wire                         run_half,
+    input  wire [     `BMX_PITCH_W-1:0] run_pitch,
+    input  wire [     `BMX_BANK_AW-1:0] run_base,
+    input  wire [`BMX_PANEL_ROWS_W-1:0] run_rows,
+    input  wire [`BMX_PANEL_ROWS_W-1:0] run_row_bytes,
+    input  wire [       `BMX_DIM_W-1:0] run_start_idx,
+    input  wire [    `BMX_STRIDE_W-1:0] run_stride,
+    input  wire                         run_coalesce,
+    input  wire [      `BMX_ADDR_W-1:0] run_ptr,
+    input  wire [    `BMX_ADDR_W/2-1:0] run_addr_low,
+    input  wire                         run_addr_carry,
+    output wire                         run_busy,
 
     // row pointer after the last row of a run
-    output wire                      end_valid,
-    output wire [    `BMX_JOB_W-1:0] end_job,
-    output wire [`BMX_LD_KIND_W-1:0] end_kind,
-    output wire [    `BMX_DIM_W-1:0] end_idx,
-    output wire [   `BMX_ADDR_W-1:0] end_ptr,
+    output wire                   end_valid,
+    output wire [ `BMX_JOB_W-1:0] end_job,
+    output wire [`BMX_KIND_W-1:0] end_kind,
+    output wire [ `BMX_DIM_W-1:0] end_idx,
+    output wire [`BMX_ADDR_W-1:0] end_ptr,
 
     // requests
     output wire                        rq_valid,
     input  wire                        rq_ready,
     output wire [     `BMX_ADDR_W-1:0] rq_addr,
-    output wire [ `BMX_RQ_BYTES_W-1:0] rq_bytes,
+    output wire [    `BMX_BYTES_W-1:0] rq_bytes,
     output wire [      `BMX_JOB_W-1:0] rq_job,
     output wire [     `BMX_DEST_W-1:0] rq_dest,
     output wire [`BMX_DEST_ADDR_W-1:0] rq_dest_addr,
     output wire [    `BMX_PITCH_W-1:0] rq_pitch,
-    output wire [     `BMX_BANK_W-1:0] rq_wrap_bank,
+    output wire [`BMX_HALF_BANK_W-1:0] rq_wrap_bank,
     output wire                        rq_last,
     output wire                        rq_half,
-    output wire [  `BMX_LD_KIND_W-1:0] rq_kind,
-    output wire [ `BMX_LD_COUNT_W-1:0] rq_count,
+    output wire [     `BMX_KIND_W-1:0] rq_kind,
+    output wire [    `BMX_ISSUE_W-1:0] rq_count,
 
     output wire walk_idle
 );
@@ -53,13 +53,13 @@ module bmx_agen_walk (
   localparam DIM_W = `BMX_DIM_W;
   localparam STRIDE_W = `BMX_STRIDE_W;
   localparam JOB_W = `BMX_JOB_W;
-  localparam KIND_W = `BMX_LD_KIND_W;
+  localparam KIND_W = `BMX_KIND_W;
   localparam PITCH_W = `BMX_PITCH_W;
-  localparam BANK_W = `BMX_BANK_W;
+  localparam BANK_W = `BMX_HALF_BANK_W;
   localparam WORD_W = `BMX_BANK_AW;
-  localparam ROWS_W = `BMX_LD_ROWS_W;
-  localparam BYTES_W = `BMX_RQ_BYTES_W;
-  localparam COUNT_W = `BMX_LD_COUNT_W;
+  localparam ROWS_W = `BMX_PANEL_ROWS_W;
+  localparam BYTES_W = `BMX_BYTES_W;
+  localparam COUNT_W = `BMX_ISSUE_W;
   localparam DEST_ADDR_W = `BMX_DEST_ADDR_W;
   localparam HALF_W = ADDR_W / 2;
   localparam PAGE_W = 12;
@@ -68,56 +68,54 @@ module bmx_agen_walk (
   localparam [DEST_ADDR_W-1:0] SCALE_GROUP_STEP = 12'd16;
 
   // run fields
-  reg                       active_reg;
-  reg                       close_reg;
-  reg     [      JOB_W-1:0] job_reg;
-  reg     [     KIND_W-1:0] kind_reg;
-  reg                       half_reg;
-  reg     [    PITCH_W-1:0] pitch_reg;
-  reg     [     ROWS_W-1:0] left_reg;
-  reg     [     ROWS_W-1:0] row_bytes_reg;
-  reg     [   STRIDE_W-1:0] stride_reg;
-  reg     [      DIM_W-1:0] end_idx_reg;
-  reg                       coalesce_reg;
-  reg                       unaligned_reg;
-  reg     [      RUN_W-1:0] multiple_reg      [1:RUN_MAX];
+  reg                   active_reg;
+  reg                   close_reg;
+  reg [      JOB_W-1:0] job_reg;
+  reg [     KIND_W-1:0] kind_reg;
+  reg                   half_reg;
+  reg [    PITCH_W-1:0] pitch_reg;
+  reg [     ROWS_W-1:0] left_reg;
+  reg [     ROWS_W-1:0] row_bytes_reg;
+  reg [   STRIDE_W-1:0] stride_reg;
+  reg [      DIM_W-1:0] end_idx_reg;
+  reg                   coalesce_reg;
+  reg                   unaligned_reg;
+  reg [      RUN_W-1:0] multiple_reg      [1:RUN_MAX];
 
   // row pointer and first byte of the next row, each as low half, high half and the
   // carry still owed to the high half
-  reg     [     HALF_W-1:0] ptr_lo_reg;
-  reg     [     HALF_W-1:0] ptr_hi_reg;
-  reg                       ptr_carry_reg;
-  reg     [     HALF_W-1:0] addr_lo_reg;
-  reg     [     HALF_W-1:0] addr_hi_reg;
-  reg                       addr_carry_reg;
+  reg [     HALF_W-1:0] ptr_lo_reg;
+  reg [     HALF_W-1:0] ptr_hi_reg;
+  reg                   ptr_carry_reg;
+  reg [     HALF_W-1:0] addr_lo_reg;
+  reg [     HALF_W-1:0] addr_hi_reg;
+  reg                   addr_carry_reg;
 
   // placement of the next row
-  reg     [     BANK_W-1:0] row_mod_reg;
-  reg     [     BANK_W-1:0] bank_reg;
-  reg     [     WORD_W-1:0] word_reg;
-  reg     [DEST_ADDR_W-1:0] scale_dest_reg;
-  reg     [    COUNT_W-1:0] count_reg;
+  reg [     BANK_W-1:0] row_mod_reg;
+  reg [     BANK_W-1:0] bank_reg;
+  reg [     WORD_W-1:0] word_reg;
+  reg [DEST_ADDR_W-1:0] scale_dest_reg;
+  reg [    COUNT_W-1:0] count_reg;
 
   // request register
-  reg                       out_valid_reg;
-  reg     [     ADDR_W-1:0] out_addr_reg;
-  reg     [    BYTES_W-1:0] out_bytes_reg;
-  reg     [      JOB_W-1:0] out_job_reg;
-  reg     [`BMX_DEST_W-1:0] out_dest_reg;
-  reg     [DEST_ADDR_W-1:0] out_dest_addr_reg;
-  reg     [    PITCH_W-1:0] out_pitch_reg;
-  reg     [     BANK_W-1:0] out_wrap_reg;
-  reg                       out_last_reg;
-  reg                       out_half_reg;
-  reg     [     KIND_W-1:0] out_kind_reg;
-  reg     [    COUNT_W-1:0] out_count_reg;
+  reg                   out_valid_reg;
+  reg [     ADDR_W-1:0] out_addr_reg;
+  reg [    BYTES_W-1:0] out_bytes_reg;
+  reg [      JOB_W-1:0] out_job_reg;
+  reg [`BMX_DEST_W-1:0] out_dest_reg;
+  reg [DEST_ADDR_W-1:0] out_dest_addr_reg;
+  reg [    PITCH_W-1:0] out_pitch_reg;
+  reg [     BANK_W-1:0] out_wrap_reg;
+  reg                   out_last_reg;
+  reg                   out_half_reg;
+  reg [     KIND_W-1:0] out_kind_reg;
+  reg [    COUNT_W-1:0] out_count_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   // observed by the bound checker
-  reg     [      RUN_W-1:0] out_rows_reg;
+  reg [      RUN_W-1:0] out_rows_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  integer                   fit_index;
-  integer                   rest_index;
   genvar g;
 
   wire scale = kind_reg[1];
@@ -146,7 +144,8 @@ module bmx_agen_walk (
     end
   endgenerate
 
-  always @(*) begin
+  always @(*) begin : fit_pick
+    integer fit_index;
     fit_rows  = {RUN_W{1'b0}};
     fit_words = {RUN_W{1'b0}};
     for (fit_index = 1; fit_index <= RUN_MAX; fit_index = fit_index + 1) begin
@@ -165,7 +164,8 @@ module bmx_agen_walk (
   wire fits_none = (fit_rows == {RUN_W{1'b0}});
   reg [RUN_W-1:0] rest_words;
 
-  always @(*) begin
+  always @(*) begin : rest_pick
+    integer rest_index;
     rest_words = {RUN_W{1'b0}};
     for (rest_index = 1; rest_index <= RUN_MAX; rest_index = rest_index + 1) begin
       if (left_rows == rest_index[RUN_W-1:0]) begin

@@ -7,32 +7,32 @@ module bmx_agen_walk_checker (
     input logic poisoned,
 
     // run setup
-    input logic                      run_load,
-    input logic [`BMX_LD_KIND_W-1:0] run_kind,
-    input logic                      run_half,
-    input logic [  `BMX_PITCH_W-1:0] run_pitch,
-    input logic [  `BMX_BANK_AW-1:0] run_base,
-    input logic [`BMX_LD_ROWS_W-1:0] run_rows,
-    input logic [`BMX_LD_ROWS_W-1:0] run_row_bytes,
-    input logic [   `BMX_ADDR_W-1:0] run_addr,
-    input logic [ `BMX_STRIDE_W-1:0] run_stride,
-    input logic                      run_coalesce,
-    input logic [   `BMX_ADDR_W-1:0] run_ptr,
-    input logic                      active,
+    input logic                         run_load,
+    input logic [      `BMX_KIND_W-1:0] run_kind,
+    input logic                         run_half,
+    input logic [     `BMX_PITCH_W-1:0] run_pitch,
+    input logic [     `BMX_BANK_AW-1:0] run_base,
+    input logic [`BMX_PANEL_ROWS_W-1:0] run_rows,
+    input logic [`BMX_PANEL_ROWS_W-1:0] run_row_bytes,
+    input logic [      `BMX_ADDR_W-1:0] run_addr,
+    input logic [    `BMX_STRIDE_W-1:0] run_stride,
+    input logic                         run_coalesce,
+    input logic [      `BMX_ADDR_W-1:0] run_ptr,
+    input logic                         active,
 
     // one request per step
     input logic                        step,
     input logic [     `BMX_ADDR_W-1:0] step_addr,
-    input logic [ `BMX_RQ_BYTES_W-1:0] step_bytes,
+    input logic [    `BMX_BYTES_W-1:0] step_bytes,
     input logic [                 4:0] step_rows,
     input logic                        step_last,
     input logic [`BMX_DEST_ADDR_W-1:0] step_dest,
 
     // request register
-    input logic                       out_valid,
-    input logic [    `BMX_ADDR_W-1:0] out_addr,
-    input logic [`BMX_RQ_BYTES_W-1:0] out_bytes,
-    input logic [                4:0] out_rows,
+    input logic                    out_valid,
+    input logic [ `BMX_ADDR_W-1:0] out_addr,
+    input logic [`BMX_BYTES_W-1:0] out_bytes,
+    input logic [             4:0] out_rows,
 
     input logic                   end_valid,
     input logic [`BMX_ADDR_W-1:0] end_ptr
@@ -43,12 +43,12 @@ module bmx_agen_walk_checker (
   default disable iff (!rst_n || flush);
 
   // run under the walker, kept in plain arithmetic
-  logic [`BMX_LD_KIND_W-1:0] kind_q;
+  logic [`BMX_KIND_W-1:0] kind_q;
   logic half_q;
   logic [`BMX_PITCH_W-1:0] pitch_q;
   logic [`BMX_BANK_AW-1:0] base_q;
-  logic [`BMX_LD_ROWS_W-1:0] rows_q;
-  logic [`BMX_LD_ROWS_W-1:0] row_bytes_q;
+  logic [`BMX_PANEL_ROWS_W-1:0] rows_q;
+  logic [`BMX_PANEL_ROWS_W-1:0] row_bytes_q;
   logic [`BMX_ADDR_W-1:0] addr_q;
   logic [`BMX_STRIDE_W-1:0] stride_q;
   logic coalesce_q;
@@ -85,7 +85,7 @@ module bmx_agen_walk_checker (
   endfunction
 
   function automatic int unsigned beats(input logic [`BMX_ADDR_W-1:0] addr,
-                                        input logic [`BMX_RQ_BYTES_W-1:0] bytes);
+                                        input logic [`BMX_BYTES_W-1:0] bytes);
     return (int'(addr[4:0]) + int'(bytes) + 31) / 32;
   endfunction
 
