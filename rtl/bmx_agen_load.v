@@ -300,9 +300,13 @@ module bmx_agen_load (
   wire [ADDR_W-1:0] s2_ptr = s2_at_base ? s2_base_ptr :
       s2_at_cur ? cur_ptr_reg[s2_slot] : end_ptr_reg[s2_slot];
 
-  // first byte of the first row, low half only; the walker pays the carry into the high half
-  wire [HALF_W:0] s2_addr_low = {1'b0, s2_ptr[HALF_W-1:0]} +
-      {{(HALF_W - DIM_W + 1) {1'b0}}, s2_col_off_reg};
+  // first byte of the first row, low half only. The column offset is added to each candidate
+  // pointer so that the choice waits only for its select.
+  wire [HALF_W:0] s2_col_off_ext = {{(HALF_W - DIM_W + 1) {1'b0}}, s2_col_off_reg};
+  wire [HALF_W:0] s2_base_low = {1'b0, s2_base_ptr[HALF_W-1:0]} + s2_col_off_ext;
+  wire [HALF_W:0] s2_cur_low = {1'b0, cur_ptr_reg[s2_slot][HALF_W-1:0]} + s2_col_off_ext;
+  wire [HALF_W:0] s2_end_low = {1'b0, end_ptr_reg[s2_slot][HALF_W-1:0]} + s2_col_off_ext;
+  wire [HALF_W:0] s2_addr_low = s2_at_base ? s2_base_low : (s2_at_cur ? s2_cur_low : s2_end_low);
 
   wire [BYTES_W-1:0] s2_row_span = {{(BYTES_W - ROWS_W) {1'b0}}, s2_row_bytes_reg};
   wire [BYTES_W-1:0] s2_pitch_span = {{(BYTES_W - 5 - 5) {1'b0}}, s2_pitch_reg, 5'd0};
