@@ -285,20 +285,8 @@ module bmx_seq (
   wire [JOB_W-1:0] error_age = pick_write ? wdone_age : rdone_age;
   wire error_older = error_seen && (!fail_valid_reg || (error_age < fail_age));
 
-  // quiet: nothing offered and every unit idle. The unit idles are registered to keep them
-  // off a path to the host. A unit turns busy only through a command of a job inside, which
-  // keeps seq_idle low, and the quiet count needs several idle cycles in a row.
-  reg units_idle_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      units_idle_reg <= 1'b1;
-    end else begin
-      units_idle_reg <= agen_idle && axi_idle && spad_idle && racc_idle && epi_idle;
-    end
-  end
-
-  wire units_idle = units_idle_reg;
+  // quiet: nothing offered and every unit idle
+  wire units_idle = agen_idle && axi_idle && spad_idle && racc_idle && epi_idle;
   wire outputs_quiet = !ld_valid && !cmp_valid && !dr_valid && !st_valid && !done_valid_reg;
   wire all_poisoned = ((tag_valid_reg & ~poison_reg) == {JOBS{1'b0}});
 
