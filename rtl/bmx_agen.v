@@ -83,13 +83,26 @@ module bmx_agen (
   wire [     `BMX_DEST_W-1:0] cq_dest;
   wire [`BMX_DEST_ADDR_W-1:0] cq_dest_addr;
 
+  // poison is taken through a register, so that no path runs from it to the request and
+  // segment ports. A request of a job poisoned in the cycle before can still be handed to
+  // the AXI master, which drops it.
+  reg  [       `BMX_JOBS-1:0] poison_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      poison_reg <= {`BMX_JOBS{1'b0}};
+    end else begin
+      poison_reg <= poison;
+    end
+  end
+
   bmx_agen_load u_load (
       .clk            (clk),
       .rst_n          (rst_n),
       .ctx_valid      (ctx_valid),
       .ctx_job        (ctx_job),
       .ctx_desc       (ctx_desc),
-      .poison         (poison),
+      .poison         (poison_reg),
       .flush          (flush),
       .ld_valid       (ld_valid),
       .ld_ready       (ld_ready),
@@ -126,7 +139,7 @@ module bmx_agen (
       .ctx_valid     (ctx_valid),
       .ctx_job       (ctx_job),
       .ctx_desc      (ctx_desc),
-      .poison        (poison),
+      .poison        (poison_reg),
       .flush         (flush),
       .st_valid      (st_valid),
       .st_ready      (st_ready),
