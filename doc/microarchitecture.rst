@@ -471,3 +471,68 @@ buffer of 32 beats.
 Every RAM is reached through ``bmx_ram_sp`` (single port, one-cycle read) or
 ``bmx_ram_1r1w`` (one read and one write port, one-cycle read). Flip-flop queues
 use ``bmx_fifo``.
+
+Latency budget
+--------------
+
+The specification's latency target applies to one job, 32×32×32
+INT8 with dense A, B and C, INT32 output, 200-cycle reads and 50-cycle write
+responses, timed from the RING_TAIL write to the interrupt. The table follows
+that job through the engine. Its figures come from a run of the ``latency``
+test (``make test``), with each step ending at an event on the design's
+internal signals, and cycle 0 is the RING_TAIL write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - From
+     - To
+     - Cycles
+   * - Descriptor fetch, until its read completes at the host
+     - 0
+     - 210
+     - 210
+   * - Descriptor check, until the job is handed to the sequencer
+     - 210
+     - 212
+     - 2
+   * - First read issue (block shape, load command, walker, first AR of A)
+     - 212
+     - 224
+     - 12
+   * - Last operand beat (A and B, 64 beats, the first returned 200 cycles
+       after its AR)
+     - 224
+     - 488
+     - 264
+   * - First K step, when the first group enters the array
+     - 488
+     - 499
+     - 11
+   * - Last K step, K step 31 on the last lane
+     - 499
+     - 561
+     - 62
+   * - Drain, until the last C beat is written
+     - 561
+     - 803
+     - 242
+   * - Last write response
+     - 803
+     - 854
+     - 51
+   * - Record response
+     - 854
+     - 909
+     - 55
+   * - Interrupt
+     - 909
+     - 910
+     - 1
+
+The descriptor check takes two cycles. It starts in the cycle in which the
+descriptor's read completes at the head of the ring, forms the extent products
+in carry-save form in its first cycle and resolves the last byte of every
+operand in its second. The B panel's first request follows the A panel's by
+one cycle, so both operands stream back in one run of 64 beats.
