@@ -100,7 +100,7 @@ RING_TAIL write.
 
 | measurement | target | result | make target (test) |
 |---|---|---|---|
-| 32×32×32 INT8, dense layouts, INT32 out, to irq | ≤ 900 cycles | 942 cycles, missed | `make test` (`latency`, known-issues list) |
+| 32×32×32 INT8, dense layouts, INT32 out, to irq | ≤ 900 cycles | 910 cycles, missed | `make test` (`latency`, known-issues list) |
 | INT8, M = N = 512, K = 1,024, BF16 out, to the last irq | ≥ 85% MAC utilization | 98.8% | `make test-perf` (`utilization_bf16`) |
 | E4M3, same shape, BF16 out | ≥ 85% | 98.8% | `make test-perf` (`utilization_e4m3`) |
 | MXFP4, B transposed, same shape, BF16 out, 10% random stalls on every AXI channel | ≥ 80% | 99.1% | `make test-perf` (`utilization_mxfp4`) |
@@ -111,12 +111,12 @@ RING_TAIL write.
 
 ## Known issues
 
-- The 32×32×32 latency target is missed at 942 cycles, after two attempts.
-  The load walker takes one panel row per cycle and issues a coalesced read
-  only when the run closes, and walks B after A (about 60 cycles). The
-  epilogue hands a burst to the AXI master only once all of its beats are
-  staged (about 18 cycles a burst). The descriptor check and the longer
-  epilogue pipeline add the rest.
+- The 32×32×32 latency target is missed at 910 cycles. The loads now take
+  264 cycles from the first read to the last operand beat, which is the read
+  latency and 64 beats (see the latency budget on the microarchitecture
+  page). The drain takes 242 cycles from the last K step to the last C beat,
+  because the epilogue hands a burst to the AXI master only once all of its
+  beats are staged (about 18 cycles a burst) and its pipeline is long.
 - Timing is not closed. `make synth` did not finish at full size: Yosys
   was still in its generic pass after 30 minutes on a loaded machine. Unit
   runs before buffering fail at 450 MHz on high fan-out nets (sequencer
@@ -124,12 +124,11 @@ RING_TAIL write.
   and the row accumulate units, epilogue, AXI master and array were not
   timed. The MAC cell alone has +706 ps. `make pnr` and the gate-level test
   from X in Icarus are not built.
-- Paths that exceed the stage budget by reading: 48-bit address adds in one
-  stage in the address generators, two 32-bit adds in one stage in the
-  epilogue's saturating C add, a leading-zero count and 48-bit shift in one
-  stage of the epilogue multiplier, 16:1 muxes ahead of the cursor step in
-  the AXI read data path, and a one-cycle 32 × 256-bit drain mux in the row
-  accumulate units.
+- Paths that exceed the stage budget by reading: two 32-bit adds in one
+  stage in the epilogue's saturating C add, a leading-zero count and 48-bit
+  shift in one stage of the epilogue multiplier, 16:1 muxes ahead of the
+  cursor step in the AXI read data path, and a one-cycle 32 × 256-bit drain
+  mux in the row accumulate units.
 - Coverage (90% of lines and branches) and the SymbiYosys proofs are not
   built. No property is yet written in the one-expression form that sby
   takes.
