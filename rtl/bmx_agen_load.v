@@ -97,63 +97,68 @@ module bmx_agen_load (
   end
 
   // commands enter stage 1 directly, the sequencer's command register being the queue
-  wire                    cmd_valid = ld_valid;
-  wire [       JOB_W-1:0] cmd_job = ld_job;
-  wire [             1:0] cmd_kind = ld_kind;
-  wire                    cmd_half = ld_half;
-  wire [      TILE_W-1:0] cmd_tm0 = ld_tm0;
-  wire [      TILE_W-1:0] cmd_tn0 = ld_tn0;
-  wire [             4:0] cmd_bm = ld_bm;
-  wire [             4:0] cmd_bn = ld_bn;
-  wire [       DIM_W-1:0] cmd_k0 = ld_k0;
-  wire [             8:0] cmd_kv = ld_kv;
-  wire [             4:0] cmd_pitch = ld_pitch;
+  wire cmd_valid = ld_valid;
+  wire [JOB_W-1:0] cmd_job = ld_job;
+  wire [1:0] cmd_kind = ld_kind;
+  wire cmd_half = ld_half;
+  wire [TILE_W-1:0] cmd_tm0 = ld_tm0;
+  wire [TILE_W-1:0] cmd_tn0 = ld_tn0;
+  wire [4:0] cmd_bm = ld_bm;
+  wire [4:0] cmd_bn = ld_bn;
+  wire [DIM_W-1:0] cmd_k0 = ld_k0;
+  wire [8:0] cmd_kv = ld_kv;
+  wire [4:0] cmd_pitch = ld_pitch;
   wire [`BMX_BANK_AW-1:0] cmd_base = ld_base;
 
   // setup stage 1: descriptor lookup and edge distances
-  reg                     s1_valid_reg;
-  reg  [       JOB_W-1:0] s1_job_reg;
-  reg  [             1:0] s1_kind_reg;
-  reg                     s1_half_reg;
-  reg  [      TILE_W-1:0] s1_tm0_reg;
-  reg  [      TILE_W-1:0] s1_tn0_reg;
-  reg  [             4:0] s1_bm_reg;
-  reg  [             4:0] s1_bn_reg;
-  reg  [       DIM_W-1:0] s1_k0_reg;
-  reg  [             8:0] s1_kv_reg;
-  reg  [             4:0] s1_pitch_reg;
-  reg  [`BMX_BANK_AW-1:0] s1_base_reg;
-  reg                     s1_mx_reg;
-  reg                     s1_trans_reg;
-  reg  [       DIM_W-1:0] s1_m_left_reg;
-  reg  [       DIM_W-1:0] s1_n_left_reg;
-  reg  [    STRIDE_W-1:0] s1_stride_reg;
+  reg s1_valid_reg;
+  reg [JOB_W-1:0] s1_job_reg;
+  reg [1:0] s1_kind_reg;
+  reg s1_half_reg;
+  reg [TILE_W-1:0] s1_tm0_reg;
+  reg [TILE_W-1:0] s1_tn0_reg;
+  reg [4:0] s1_bm_reg;
+  reg [4:0] s1_bn_reg;
+  reg [DIM_W-1:0] s1_k0_reg;
+  reg [8:0] s1_kv_reg;
+  reg [4:0] s1_pitch_reg;
+  reg [`BMX_BANK_AW-1:0] s1_base_reg;
+  reg s1_mx_reg;
+  reg s1_trans_reg;
+  reg [DIM_W-1:0] s1_m_left_reg;
+  reg [DIM_W-1:0] s1_n_left_reg;
+  reg [STRIDE_W-1:0] s1_stride_reg;
 
   // setup stage 2: rows, row bytes, column offset and start index
-  reg                     s2_valid_reg;
-  reg  [       JOB_W-1:0] s2_job_reg;
-  reg  [             1:0] s2_kind_reg;
-  reg                     s2_half_reg;
-  reg  [             4:0] s2_pitch_reg;
-  reg  [`BMX_BANK_AW-1:0] s2_base_reg;
-  reg  [      ROWS_W-1:0] s2_rows_reg;
-  reg  [      ROWS_W-1:0] s2_row_bytes_reg;
-  reg  [       DIM_W-1:0] s2_col_off_reg;
-  reg  [       DIM_W-1:0] s2_start_idx_reg;
-  reg  [    STRIDE_W-1:0] s2_stride_reg;
+  reg s2_valid_reg;
+  reg [JOB_W-1:0] s2_job_reg;
+  reg [1:0] s2_kind_reg;
+  reg s2_half_reg;
+  reg [4:0] s2_pitch_reg;
+  reg [`BMX_BANK_AW-1:0] s2_base_reg;
+  reg [ROWS_W-1:0] s2_rows_reg;
+  reg [ROWS_W-1:0] s2_row_bytes_reg;
+  reg [DIM_W-1:0] s2_col_off_reg;
+  reg [DIM_W-1:0] s2_start_idx_reg;
+  reg [STRIDE_W-1:0] s2_stride_reg;
 
   // issue report
-  reg                     issued_reg;
-  reg                     issued_half_reg;
-  reg  [ `BMX_KIND_W-1:0] issued_kind_reg;
-  reg  [     COUNT_W-1:0] issued_count_reg;
+  reg issued_reg;
+  reg issued_half_reg;
+  reg [`BMX_KIND_W-1:0] issued_kind_reg;
+  reg [COUNT_W-1:0] issued_count_reg;
 
   // stage moves; a and a scales go to walker 0, b and b scales to walker 1
-  wire [     WALKERS-1:0] walk_busy;
-  wire                    s2_walker = s2_kind_reg[0];
-  wire                    s2_take = s2_valid_reg && !walk_busy[s2_walker];
-  wire                    s2_move = !s2_valid_reg || s2_take || poison[s2_job_reg];
-  wire                    s1_move = !s1_valid_reg || s2_move || poison[s1_job_reg];
+  wire [WALKERS-1:0] walk_busy;
+  wire s2_walker = s2_kind_reg[0];
+  wire [WALKERS-1:0] walk_busy_half;
+
+  // the next panel starts only once both walkers are done with the current one, so that its
+  // reads do not slow the panel that the array waits for
+  wire s2_other_free = !walk_busy[!s2_walker] || (walk_busy_half[!s2_walker] == s2_half_reg);
+  wire s2_take = s2_valid_reg && !walk_busy[s2_walker] && s2_other_free;
+  wire s2_move = !s2_valid_reg || s2_take || poison[s2_job_reg];
+  wire s1_move = !s1_valid_reg || s2_move || poison[s1_job_reg];
   assign ld_ready = s1_move || poison[cmd_job];
 
   wire cmd_load = cmd_valid && s1_move && !poison[cmd_job];
@@ -357,6 +362,7 @@ module bmx_agen_load (
           .run_addr_low  (s2_addr_low[HALF_W-1:0]),
           .run_addr_carry(s2_addr_low[HALF_W]),
           .run_busy      (walk_busy[w]),
+          .run_busy_half (walk_busy_half[w]),
           .end_valid     (walk_end_valid[w]),
           .end_job       (walk_end_job[w*JOB_W+:JOB_W]),
           .end_kind      (walk_end_kind[w*`BMX_KIND_W+:`BMX_KIND_W]),

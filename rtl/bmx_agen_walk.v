@@ -23,6 +23,7 @@ module bmx_agen_walk (
     input  wire [    `BMX_ADDR_W/2-1:0] run_addr_low,
     input  wire                         run_addr_carry,
     output wire                         run_busy,
+    output wire                         run_busy_half,
 
     // row pointer after the last row of a run
     output wire                   end_valid,
@@ -336,6 +337,7 @@ module bmx_agen_walk (
   end
 
   assign run_busy = active_reg || close_reg;
+  assign run_busy_half = half_reg;
 
   assign end_valid = close_reg;
   assign end_job = job_reg;
