@@ -169,17 +169,30 @@ module bmx_agen (
       .store_idle    (store_idle)
   );
 
-  // c and vector reads go ahead of panel loads, they are few and bounded by the ring credit
-  assign rq_valid     = cq_valid || lq_valid;
-  assign cq_ready     = rq_ready;
-  assign lq_ready     = rq_ready && !cq_valid;
-  assign rq_addr      = cq_valid ? cq_addr : lq_addr;
-  assign rq_bytes     = cq_valid ? cq_bytes : lq_bytes;
-  assign rq_job       = cq_valid ? cq_job : lq_job;
-  assign rq_dest      = cq_valid ? cq_dest : lq_dest;
-  assign rq_dest_addr = cq_valid ? cq_dest_addr : lq_dest_addr;
-  assign rq_pitch     = cq_valid ? 5'd0 : lq_pitch;
-  assign rq_wrap_bank = cq_valid ? 3'd0 : lq_wrap_bank;
+  // c and vector reads go ahead of panel loads, they are few and bounded by the ring credit. A
+  // load request that was offered and not taken keeps the port until it is taken, so that
+  // the offer holds.
+  reg  load_hold_reg;
+  wire pick_c = cq_valid && !load_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      load_hold_reg <= 1'b0;
+    end else begin
+      load_hold_reg <= !pick_c && lq_valid && !rq_ready;
+    end
+  end
+
+  assign rq_valid     = pick_c || lq_valid;
+  assign cq_ready     = rq_ready && pick_c;
+  assign lq_ready     = rq_ready && !pick_c;
+  assign rq_addr      = pick_c ? cq_addr : lq_addr;
+  assign rq_bytes     = pick_c ? cq_bytes : lq_bytes;
+  assign rq_job       = pick_c ? cq_job : lq_job;
+  assign rq_dest      = pick_c ? cq_dest : lq_dest;
+  assign rq_dest_addr = pick_c ? cq_dest_addr : lq_dest_addr;
+  assign rq_pitch     = pick_c ? {`BMX_PITCH_W{1'b0}} : lq_pitch;
+  assign rq_wrap_bank = pick_c ? {`BMX_HALF_BANK_W{1'b0}} : lq_wrap_bank;
 
   assign agen_idle    = load_idle && store_idle;
 
