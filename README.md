@@ -104,7 +104,7 @@ RING_TAIL write.
 | INT8, M = N = 512, K = 1,024, BF16 out, to the last irq | ≥ 85% MAC utilization | 98.8% | `make test-perf` (`utilization_bf16`) |
 | E4M3, same shape, BF16 out | ≥ 85% | 98.8% | `make test-perf` (`utilization_e4m3`) |
 | MXFP4, B transposed, same shape, BF16 out, 10% random stalls on every AXI channel | ≥ 80% | 99.1% | `make test-perf` (`utilization_mxfp4`) |
-| INT8, same shape, INT32 out | | 98.7% | `make test-perf` (`utilization`) |
+| INT8, same shape, INT32 out | | 98.8% | `make test-perf` (`utilization`) |
 | Murphi message model | no error | 2,886 states, no error | `make model` |
 | Murphi sequencer pipeline model | no error | 53,686 states, no error (safety only) | `make model` |
 | Mutants | every one killed or proved equivalent | 19 killed, 1 equivalent (not yet proved), 10 survive | `make mutants-all` |
