@@ -43,6 +43,7 @@ module bmx_axi_checker (
     input logic [     `BMX_ADDR_W-1:0] rq_addr,
     input logic [    `BMX_BYTES_W-1:0] rq_bytes,
     input logic [      `BMX_JOB_W-1:0] rq_job,
+    input logic [       `BMX_JOBS-1:0] poison,
     input logic [     `BMX_DEST_W-1:0] rq_dest,
     input logic [`BMX_DEST_ADDR_W-1:0] rq_dest_addr,
     input logic [    `BMX_PITCH_W-1:0] rq_pitch,
@@ -144,16 +145,18 @@ module bmx_axi_checker (
       m_axi_bid
   ));
 
-  // request and header ports hold their payload
+  // request and header ports hold their payload; a request of a poisoned job may be withdrawn
   a_rq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rq_valid && !rq_ready |=> rq_valid && $stable(
+      rq_valid && !rq_ready |=> (rq_valid && $stable(
       rq_addr
   ) && $stable(
       rq_bytes
   ) && $stable(
       rq_dest_addr
-  ));
+  )) || poison[$past(
+      rq_job
+  )]);
 
   a_rq_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)
