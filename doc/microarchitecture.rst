@@ -222,6 +222,15 @@ A request with a pitch covers several rows only when the rows are contiguous in
 memory and each is exactly ``pitch`` words long. Every burst of one request
 uses one read ID, so a row split at 4 KiB keeps one realignment carry.
 
+The address generator walks a panel with two walkers, one for the A side (A
+panel and A scales) and one for the B side (B panel and B scales), which take
+turns on the request port. The B panel's first request therefore follows the A
+panel's by a cycle. Each walker issues one request per cycle, either one panel
+row or, when the rows are contiguous, as many whole rows as fit in 16 beats
+without crossing a 4 KiB boundary. A row that does not fit in that room by
+itself (longer than 16 beats, or across a 4 KiB boundary) goes out alone, and
+the AXI master splits it on one read ID.
+
 The two ports share one request queue, alternating when both have a request.
 Each port has a one-request hold register, and its ready is high whenever that
 register is empty, so ``rq_ready`` and ``dq_ready`` never depend on a valid. A
@@ -517,11 +526,20 @@ use ``bmx_fifo``.
 Latency budget
 --------------
 
+<<<HEAD
 The latency target is measured by the ``latency`` test (``make test``): one
 32×32×32 INT8 job with dense layouts, INT32 output, 200-cycle reads and
 50-cycle write responses, timed from the RING_TAIL write to ``irq``. The rows
 come from a trace of the unit interfaces in that test (seed 12) and count
 cycles after the RING_TAIL write. The job took 894 cycles.
+===
+The specification's latency target applies to one job, 32×32×32
+INT8 with dense A, B and C, INT32 output, 200-cycle reads and 50-cycle write
+responses, timed from the RING_TAIL write to the interrupt. The table follows
+that job through the engine. Its figures come from a run of the ``latency``
+test (``make test``), with each step ending at an event on the design's
+internal signals, and cycle 0 is the RING_TAIL write.
+>>>
 
 .. list-table::
    :header-rows: 1
@@ -530,6 +548,7 @@ cycles after the RING_TAIL write. The job took 894 cycles.
      - From
      - To
      - Cycles
+<<<HEAD
    * - Drain, first to last accumulator word into the epilogue
      - 632
      - 759
@@ -568,3 +587,52 @@ buffer and its output queue, and the wait behind the last beat of the row
 drained alongside it. The W channel runs without a gap from the first data
 address, so the last data beat leaves one burst after the last beat enters the
 buffer.
+===
+   * - Descriptor fetch, until its read completes at the host
+     - 0
+     - 210
+     - 210
+   * - Descriptor check, until the job is handed to the sequencer
+     - 210
+     - 212
+     - 2
+   * - First read issue (block shape, load command, walker, first AR of A)
+     - 212
+     - 224
+     - 12
+   * - Last operand beat (A and B, 64 beats, the first returned 200 cycles
+       after its AR)
+     - 224
+     - 488
+     - 264
+   * - First K step, when the first group enters the array
+     - 488
+     - 499
+     - 11
+   * - Last K step, K step 31 on the last lane
+     - 499
+     - 561
+     - 62
+   * - Drain, until the last C beat is written
+     - 561
+     - 803
+     - 242
+   * - Last write response
+     - 803
+     - 854
+     - 51
+   * - Record response
+     - 854
+     - 909
+     - 55
+   * - Interrupt
+     - 909
+     - 910
+     - 1
+
+The descriptor check takes two cycles. It starts in the cycle in which the
+descriptor's read completes at the head of the ring, forms the extent products
+in carry-save form in its first cycle and resolves the last byte of every
+operand in its second. The B panel's first request follows the A panel's by
+one cycle, so both operands stream back in one run of 64 beats.
+>>>

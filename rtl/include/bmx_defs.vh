@@ -88,6 +88,7 @@
 `define BMX_STEP_W 5
 `define BMX_PITCH_W 5
 `define BMX_ISSUE_W 11
+`define BMX_PANEL_ROWS_W 10
 
 // epilogue staging buffer and c rows
 `define BMX_STAGE_AW 8
