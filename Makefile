@@ -1,5 +1,5 @@
 # Balsamroot-MXU build targets: lint, elab and test run in CI; model, synth
-# and pnr run outside it.
+# and place run outside it.
 
 SHELL := /bin/bash
 BUILD ?= build
@@ -7,7 +7,7 @@ JOBS ?= 4
 INC := -Irtl/include
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test test-unit test-top test-perf mutants mutants-all model synth clean
+.PHONY: all lint elab test test-unit test-top test-perf mutants mutants-all model synth place clean
 
 all: lint elab test
 
@@ -51,6 +51,13 @@ model:
 
 synth:
 	syn/synth.sh $(BUILD)/synth
+
+# one unit through the flow's global placement, for example
+# make place UNIT=bmx_seq
+UNIT ?= bmx_seq
+
+place:
+	syn/place.sh $(UNIT) $(BUILD)/pnr/$(UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,17 @@
+set clock_period 2222
+
+# each unit gets half the period on either side of a port, so a port path
+# between two units that each meet these delays fits one period
+set port_delay_max [expr {0.5 * $clock_period}]
+set port_delay_min 0
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+set inputs [all_inputs -no_clocks]
+set_input_delay -max $port_delay_max -clock clk $inputs
+set_input_delay -min $port_delay_min -clock clk $inputs
+set_output_delay -max $port_delay_max -clock clk [all_outputs]
+set_output_delay -min $port_delay_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 3.898 [all_outputs]

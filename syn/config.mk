@@ -1,0 +1,52 @@
+# stock openroad flow on asap7, one unit per run: make place UNIT=bmx_seq
+UNIT ?= bmx_seq
+BMX_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+PLATFORM_LIB := $(FLOW_HOME)/platforms/asap7
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+export VERILOG_FILES = $(addprefix $(BMX_ROOT)/,$(shell cat $(BMX_ROOT)/rtl/bmx.f))
+export VERILOG_INCLUDE_DIRS = $(BMX_ROOT)/rtl/include
+export VERILOG_DEFINES = -DBMX_ASAP7_MACROS
+export SDC_FILE = $(BMX_ROOT)/syn/bmx.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ram macros behind bmx_ram_sp and bmx_ram_1r1w
+MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_LIB)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_LIB)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# reduced sizes for layout: a 4 x 4 array and eight row units
+ifeq ($(UNIT),bmx_array)
+export VERILOG_TOP_PARAMS = ROWS 4 COLS 4
+endif
+ifeq ($(UNIT),bmx_racc)
+export VERILOG_TOP_PARAMS = ROWS 8
+endif
+
+# units made mostly of macros need room around them
+ifneq ($(filter $(UNIT),bmx_spad bmx_racc bmx_row_acc bmx_epi bmx_axi),)
+export CORE_UTILIZATION = 30
+endif
