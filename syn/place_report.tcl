@@ -18,20 +18,45 @@ puts $report [format "wc_setup_wns_ps %.0f" [worst_slack_at WC max]]
 puts $report [format "wc_setup_tns_ps %.0f" [sta::total_negative_slack -scene WC -max]]
 puts $report [format "bc_hold_wns_ps %.0f" [worst_slack_at BC min]]
 
-# five worst endpoints at the slow corner, with the cells on each path
-set path_ends [find_timing_paths -path_delay max -scenes WC -group_path_count 5 \
+# five worst paths at the slow corner, one per endpoint bus, with the cells
+# on each path
+set path_ends [find_timing_paths -path_delay max -scenes WC -group_path_count 1000 \
   -endpoint_path_count 1 -sort_by_slack]
+set failing 0
+foreach path_end $path_ends {
+  if { [get_property $path_end slack] < 0 } {
+    incr failing
+  }
+}
+puts $report "wc_failing_endpoints $failing (of the worst [llength $path_ends])"
+set buses {}
 foreach path_end $path_ends {
   set start [get_full_name [get_property $path_end startpoint]]
   set end [get_full_name [get_property $path_end endpoint]]
+  regsub -all {\\?\[[0-9]+\\?\]} $end {} bus
+  regsub {\$.*} $bus {} bus
+  if { [lsearch -exact $buses $bus] >= 0 } {
+    continue
+  }
+  lappend buses $bus
+  if { [llength $buses] > 5 } {
+    break
+  }
   set cells {}
+  set modules {}
   foreach point [get_property $path_end points] {
     set pin [get_property $point pin]
     if { [get_property $pin direction] == "output" && ![$pin is_top_level_port] } {
-      lappend cells [get_property [$pin instance] ref_name]
+      set inst [$pin instance]
+      lappend cells [get_property $inst ref_name]
+      set module [file dirname [get_full_name $inst]]
+      if { [lsearch -exact $modules $module] < 0 } {
+        lappend modules $module
+      }
     }
   }
-  puts $report "path $start -> $end slack [format %.0f [get_property $path_end slack]] cells [llength $cells]: [join $cells { }]"
+  puts $report [format "path %s -> %s slack %.0f cells %d in %s: %s" $start $end \
+    [get_property $path_end slack] [llength $cells] [join $modules ,] [join $cells { }]]
 }
 close $report
 
