@@ -18,6 +18,23 @@ puts $report [format "wc_setup_wns_ps %.0f" [worst_slack_at WC max]]
 puts $report [format "wc_setup_tns_ps %.0f" [sta::total_negative_slack -scene WC -max]]
 puts $report [format "bc_hold_wns_ps %.0f" [worst_slack_at BC min]]
 
+# worst setup slack by path class, because a path from an input port to an
+# output port has no time left under the port budget
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+set starts [all_registers -clock_pins]
+set ends [all_registers -data_pins]
+foreach {class from to} [list in_to_out $inputs $outputs in_to_reg $inputs $ends \
+  reg_to_reg $starts $ends reg_to_out $starts $outputs] {
+  set path_ends [find_timing_paths -path_delay max -scenes WC -from $from -to $to \
+    -group_path_count 1]
+  if { [llength $path_ends] == 0 } {
+    puts $report "wc_wns_$class none"
+  } else {
+    puts $report [format "wc_wns_%s %.0f" $class [get_property [lindex $path_ends 0] slack]]
+  }
+}
+
 # five worst paths at the slow corner, one per endpoint bus, with the cells
 # on each path
 set path_ends [find_timing_paths -path_delay max -scenes WC -group_path_count 1000 \

@@ -1,49 +1,60 @@
 set out $::env(SYNTH_OUT)
+set top $::env(SYNTH_TOP)
 
-foreach lib [concat $::env(SYNTH_STDCELL_LIBS) $::env(SYNTH_MACRO_LIBS)] {
+foreach lib $::env(SYNTH_LIBS) {
   read_liberty $lib
 }
-read_verilog $out/netlist.v
-link_design $::env(SYNTH_TOP)
-read_sdc syn/bmx_top.sdc
-
-report_checks -path_delay max -fields {slew cap fanout} -digits 1 > $out/worst_path.txt
-report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 \
-  -format end > $out/failing_endpoints.txt
-report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 \
-  -format summary > $out/failing_paths.txt
-report_tns > $out/tns.txt
-report_wns >> $out/tns.txt
-report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.txt
-
-# endpoints grouped by the top-level instance they sit in
-set unit_pins [dict create]
-foreach pin [all_registers -data_pins] {
-  set unit [lindex [split [get_full_name $pin] "./"] 0]
-  dict lappend unit_pins $unit $pin
+foreach netlist $::env(SYNTH_NETLISTS) {
+  read_verilog $netlist
 }
-dict lappend unit_pins ports {*}[all_outputs]
+link_design $top
+read_sdc syn/bmx.sdc
 
-file delete $out/unit_paths.txt
-set summary [open $out/units.txt w]
-foreach unit [lsort [dict keys $unit_pins]] {
-  set pins [dict get $unit_pins $unit]
-  set failing 0
-  set worst ""
-  foreach pin $pins {
-    set slack [get_property $pin slack_max]
-    if {$slack eq "INF" || $slack eq ""} {
-      continue
-    }
-    if {$worst eq "" || $slack < $worst} {
-      set worst $slack
-    }
-    if {$slack < 0} {
-      incr failing
-    }
+# leaf cells and macros under each top-level instance
+set counts [dict create]
+set macros [dict create]
+set leaf_cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
+foreach cell $leaf_cells {
+  set unit [lindex [split [get_full_name $cell] /] 0]
+  dict incr counts $unit
+  if { [string match fake* [get_property $cell ref_name]] } {
+    dict incr macros $unit
   }
-  puts $summary [format "%-10s endpoints %7d  failing %7d  worst slack %s" \
-    $unit [llength $pins] $failing $worst]
+}
+set report [open $out/cells.txt w]
+puts $report [format "%-10s %9d cells %4d macros" total [llength $leaf_cells] \
+  [tcl::mathop::+ 0 {*}[dict values $macros]]]
+set units {}
+foreach cell [get_cells -filter "is_hierarchical == 1" *] {
+  set unit [get_full_name $cell]
+  lappend units $unit
+  set count [expr {[dict exists $counts $unit] ? [dict get $counts $unit] : 0}]
+  set macro_count [expr {[dict exists $macros $unit] ? [dict get $macros $unit] : 0}]
+  puts $report [format "%-10s %9d cells %4d macros" $unit $count $macro_count]
+}
+close $report
+
+# worst setup slack of the endpoints inside each unit
+set endpoints [dict create]
+foreach pin [all_registers -data_pins] {
+  dict lappend endpoints [lindex [split [get_full_name $pin] /] 0] $pin
+}
+set report [open $out/units.txt w]
+file delete $out/unit_paths.txt
+foreach unit $units {
+  if { ![dict exists $endpoints $unit] } {
+    puts $report [format "%-10s no register endpoints" $unit]
+    continue
+  }
+  set pins [dict get $endpoints $unit]
+  set path_ends [find_timing_paths -path_delay max -to $pins -group_path_count 1]
+  if { [llength $path_ends] == 0 } {
+    error "no constrained path into $unit"
+  }
+  puts $report [format "%-10s endpoints %7d worst slack %6.0f ps" $unit [llength $pins] \
+    [get_property [lindex $path_ends 0] slack]]
   report_checks -path_delay max -to $pins -fields {fanout} -digits 1 >> $out/unit_paths.txt
 }
-close $summary
+close $report
+report_tns > $out/tns.txt
+report_wns >> $out/tns.txt
