@@ -28,6 +28,12 @@ been poisoned may be withdrawn before its handshake (``rq_valid``,
 withdrawn while an error done is offered or an abort is under way. Receivers
 never rely on such an offer being held.
 
+Bit ranges in the tables below are those of the full-size design. Every
+width that crosses a unit boundary is named once in ``bmx_defs.vh`` and used
+by name on both sides of the port, for example ``BMX_BLOCK_W`` for block
+shapes, ``BMX_KP_W`` for panel depths, ``BMX_VALID_W`` for valid row, column
+and K step counts and ``BMX_BYTES_W`` for request lengths.
+
 Each unit is timed on its own against a port budget. Logic outside the unit
 may use half the clock period (1,111 ps) on the far side of every port, so the
 unit itself has the other half between a port and its own registers. A path
@@ -97,7 +103,7 @@ Host and sequencer
      - host to seq
      - Pulse: a good completion record has its OKAY response. It opens the C
        gate of the next job and counts toward the fence.
-   * - ``abort``
+   * - ``job_abort``
      - host to seq
      - Pulse: discard every accepted job (completion record write error).
        The sequencer poisons all tags, waits for idle, flushes, and sends no
