@@ -52,13 +52,6 @@ ifneq ($(filter $(UNIT),bmx_spad bmx_top),)
 export SYNTH_MEMORY_MAX_BITS = 8192
 endif
 
-# bmx_ram_1r1w has no macro shape for the epilogue's c input ring (256 x 256),
-# so the unit run shrinks memories past 4,096 bits to one row and the ring's
-# read path is left out of its timing
-ifeq ($(UNIT),bmx_epi)
-export SYNTH_MOCK_LARGE_MEMORIES = 1
-endif
-
 # units made mostly of macros need room around them
 ifneq ($(filter $(UNIT),bmx_spad bmx_racc bmx_row_acc bmx_epi bmx_axi),)
 export CORE_UTILIZATION = 30
@@ -68,4 +61,5 @@ endif
 # from their own runs
 ifeq ($(UNIT),bmx_top)
 export SYNTH_BLACKBOXES = bmx_mac_cell bmx_row_acc
+export SYNTH_MINIMUM_KEEP_SIZE =
 endif

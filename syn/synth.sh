@@ -19,7 +19,6 @@ netlists=""
 for part in $parts; do
   work=$out/$part
   results=$work/results/asap7/$part/base
-  rm -f "$results/1_2_yosys.v"
   /usr/bin/time -v -o "$out/$part.time" \
     make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" UNIT=$part \
     WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}" "$results/1_2_yosys.v" \
