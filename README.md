@@ -88,8 +88,10 @@ complete (see doc/mutants.rst).
 
 Outside CI, `make test-perf` runs the utilization measurements, `make model`
 runs the two Murphi models (Debian package `rumur`), `make mutants-all` runs
-all 30 mutants and `make synth` runs Yosys and OpenSTA on ASAP7 (needs
-`FLOW_HOME`). The tools are Verilator 5.052, slang 11, Yosys 0.69 and Python 3
+all 30 mutants, `make place UNIT=<unit>` runs one unit through the OpenROAD
+flow's placement on ASAP7 and `make synth` synthesizes the full-size design
+hierarchically and times it with OpenSTA (both need `FLOW_HOME`, see
+syn/README.rst). The tools are Verilator 5.052, slang 11, Yosys 0.69 and Python 3
 with NumPy and ml-dtypes.
 
 ## Measured results
@@ -117,13 +119,15 @@ RING_TAIL write.
   epilogue hands a burst to the AXI master only once all of its beats are
   staged (about 18 cycles a burst). The descriptor check and the longer
   epilogue pipeline add the rest.
-- Timing is not closed. `make synth` did not finish at full size: Yosys
-  was still in its generic pass after 30 minutes on a loaded machine. Unit
-  runs before buffering fail at 450 MHz on high fan-out nets (sequencer
-  −748 ps, address generators −5.2 ns, scratchpad −9.7 ns, host −10.8 ns),
-  and the row accumulate units, epilogue, AXI master and array were not
-  timed. The MAC cell alone has +706 ps. `make pnr` and the gate-level test
-  from X in Icarus are not built.
+- Timing is not closed. After `make place UNIT=<unit>` at the slow corner,
+  with half the period given to logic beyond each unit port, the first
+  attempt gave host −389 ps, sequencer −318 ps, address generators −414 ps
+  and AXI master −322 ps, all on paths that start at an input port (port to
+  port through the unit, or into the descriptor-check multipliers and the
+  read ID contexts). Register-to-register paths met in every unit. The row
+  accumulate unit (+589 ps) and the 4 × 4 array (+694 ps) pass. Second
+  attempts and the full-size `make synth` figures are in syn/README.rst.
+  `make pnr` (routing) and the gate-level test from X in Icarus are not built.
 - Paths that exceed the stage budget by reading: 48-bit address adds in one
   stage in the address generators, two 32-bit adds in one stage in the
   epilogue's saturating C add, a leading-zero count and 48-bit shift in one
