@@ -125,8 +125,11 @@ RING_TAIL write.
   and AXI master −322 ps, all on paths that start at an input port (port to
   port through the unit, or into the descriptor-check multipliers and the
   read ID contexts). Register-to-register paths met in every unit. The row
-  accumulate unit (+589 ps) and the 4 × 4 array (+694 ps) pass. Second
-  attempts and the full-size `make synth` figures are in syn/README.rst.
+  accumulate unit (+589 ps) and the 4 × 4 array (+694 ps) pass. The
+  scratchpad, epilogue and row accumulate units were not placed. `make synth`
+  maps the MAC cell and the row unit once each, but the top had not finished
+  mapping after 45 minutes (1.1 GB), so the full-size design is not timed
+  (syn/README.rst).
   `make pnr` (routing) and the gate-level test from X in Icarus are not built.
 - Paths that exceed the stage budget by reading: 48-bit address adds in one
   stage in the address generators, two 32-bit adds in one stage in the
