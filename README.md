@@ -127,9 +127,9 @@ RING_TAIL write.
   read ID contexts). Register-to-register paths met in every unit. The row
   accumulate unit (+589 ps) and the 4 × 4 array (+694 ps) pass. The
   scratchpad, epilogue and row accumulate units were not placed. `make synth`
-  maps the MAC cell and the row unit once each, but the top had not finished
-  mapping after 45 minutes (1.1 GB), so the full-size design is not timed
-  (syn/README.rst).
+  maps the full-size design hierarchically in 49 minutes at 1.2 GB (about
+  2.62 million cells, 97 macros), but OpenSTA does not yet read the joined
+  netlist, so the full-size design is not timed (syn/README.rst).
   `make pnr` (routing) and the gate-level test from X in Icarus are not built.
 - Paths that exceed the stage budget by reading: 48-bit address adds in one
   stage in the address generators, two 32-bit adds in one stage in the
