@@ -1,5 +1,5 @@
 # Balsamroot-MXU build targets: lint, elab, test, coverage, formal and mutants
-# run in CI; model, synth and pnr run outside it.
+# run in CI; model, synth and place run outside it.
 
 SHELL := /bin/bash
 BUILD ?= build
@@ -10,7 +10,7 @@ FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
 FORMAT_FILES := $(wildcard rtl/*.v dv/checkers/*.sv)
 export TMPDIR := /tmp
 
-.PHONY: all lint format elab test test-unit test-top test-perf coverage formal mutants model synth clean
+.PHONY: all lint format elab test test-unit test-top test-perf coverage formal mutants model synth place clean
 
 all: lint elab test
 
@@ -68,6 +68,13 @@ model:
 
 synth:
 	syn/synth.sh $(BUILD)/synth
+
+# one unit through the flow's global placement, for example
+# make place UNIT=bmx_seq
+UNIT ?= bmx_seq
+
+place:
+	syn/place.sh $(UNIT) $(BUILD)/pnr/$(UNIT)
 
 clean:
 	rm -rf $(BUILD)

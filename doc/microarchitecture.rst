@@ -35,6 +35,14 @@ by name on both sides of the port, for example ``BMX_BLOCK_W`` for block
 shapes, ``BMX_KP_W`` for panel depths, ``BMX_VALID_W`` for valid row, column
 and K step counts and ``BMX_BYTES_W`` for request lengths.
 
+Each unit is timed on its own against a port budget. Logic outside the unit
+may use half the clock period (1,111 ps) on the far side of every port, so the
+unit itself has the other half between a port and its own registers. A path
+from one unit to another therefore fits one period when both units meet the
+budget. A combinational path from an input port to an output port has no time
+left, and is registered in one of the two units. For hold, the minimum delay on
+every port is 0 ps.
+
 Jobs inside the engine carry a two-bit tag. The sequencer gives each accepted
 job the next tag in turn and reuses a tag only after that job has completed or
 has been discarded, so at most four jobs are inside the engine.
