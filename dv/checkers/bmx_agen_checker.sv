@@ -38,7 +38,8 @@ module bmx_agen_checker (
     input wire                        store_at_base,
     input wire [                 8:0] ring_free,
     input wire                        vector_pending,
-    input wire                        walk_active
+    input wire                        walk_active,
+    input wire                        walk_start
 );
 
   default clocking cb @(posedge clk);
@@ -79,7 +80,9 @@ module bmx_agen_checker (
   a_ring_free :
   assert property (ring_free <= 9'd256);
   a_vector_before_rows :
-  assert property (vector_pending |-> !walk_active);
+  // the walk of the previous block may still run, but no row of a block starts
+  // before its vectors are read
+  assert property (vector_pending |-> !walk_start);
 
   // segment handshake
   a_seg_hold :
@@ -179,5 +182,6 @@ bind bmx_agen bmx_agen_checker u_agen_checker (
     .store_at_base  (u_store.s1_at_base),
     .ring_free      (u_store.ring_free_reg),
     .vector_pending (u_store.scale_todo_reg || u_store.bias_todo_reg),
-    .walk_active    (u_store.walk_active_reg)
+    .walk_active    (u_store.walk_active_reg),
+    .walk_start     (u_store.s1_load)
 );
