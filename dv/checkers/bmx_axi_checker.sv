@@ -75,8 +75,7 @@ module bmx_axi_checker (
     input logic [     `BMX_ADDR_W-1:0] rec_addr,
     input logic                        rec_done_valid,
 
-    input logic [`BMX_JOBS-1:0] poison,
-    input logic                 axi_idle
+    input logic axi_idle
 );
 
   localparam IDS = `BMX_RD_IDS;
