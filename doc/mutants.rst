@@ -127,6 +127,10 @@ came with the clean-up have not yet been through a full ``make mutants``.
 Row 26 (the NaN guard of ReLU in ``bmx_epi_convert`` stuck at 0) was removed
 because the rework of the epilogue's output stages removed its line. Row 31
 was drawn to replace it, from the same stratum (datapath, other units).
+Rows 11 and 15 (the wrap bank of the scale walk and the last-row test of the
+load walker in ``bmx_agen_load``) were removed because the two request
+walkers of ``bmx_agen_walk`` replaced those lines, and rows 32 and 33 were
+drawn from the same stratum (control, other units).
 
 .. list-table::
    :header-rows: 1
@@ -175,10 +179,6 @@ was drawn to replace it, from the same stratum (datapath, other units).
      - axi
      - AW free stuck at 0 (``bmx_axi_wr.v``)
      - killed, ``dv/unit/axi/run.sh random``
-   * - 11
-     - agen
-     - wrap of scale walk arms swapped (``bmx_agen_load.v``)
-     - killed in the first full run, ``int8_odd_strides``
    * - 12
      - seq
      - job end on the last row of every view (``bmx_seq_cmp.v``)
@@ -191,10 +191,6 @@ was drawn to replace it, from the same stratum (datapath, other units).
      - seq
      - good record count cleared without a flush (``bmx_seq.v``)
      - waived (see below), ``(none)``
-   * - 15
-     - agen
-     - walk last == inverted (``bmx_agen_load.v``)
-     - killed in the first full run, ``int8_odd_strides``
    * - 16
      - racc
      - subnormal shift clamp > to >= (``bmx_racc_convert.v``)
@@ -255,6 +251,14 @@ was drawn to replace it, from the same stratum (datapath, other units).
      - epi
      - FP32 conversion flag stuck at 0 (``bmx_epi.v``)
      - killed, ``epilogue``
+   * - 32
+     - agen
+     - run busy stuck at 1 (``bmx_agen_walk.v``)
+     - drawn, not yet run
+   * - 33
+     - agen
+     - N left of the tile off by one (``bmx_agen_load.v``)
+     - drawn, not yet run
 
 Row 5 is caught by a check that every test of the AXI unit testbench now
 makes: when both request ports offer, a descriptor read lets at most one

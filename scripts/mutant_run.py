@@ -103,6 +103,7 @@ def run_row(row, args):
         environment["OBJCACHE"] = "ccache"
     # the top-level tests of a mutant run for seconds, so an unoptimized build is faster overall
     environment["MAKEFLAGS"] = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+    environment["OPT_FLAGS"] = environment["MAKEFLAGS"]
     with open(os.path.join(scratch, "run.log"), "w") as log:
         log.write(line + "\n")
         log.flush()

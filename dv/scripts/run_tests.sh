@@ -22,12 +22,16 @@ tb="$root/dv/tb"
 # test leaves its counts in its own folder
 coverage=${COVERAGE:+--coverage-line --coverage-user}
 
+# -O1 rather than the default -Os, which takes far longer on the coverage build;
+# OPT_FLAGS overrides it
+opt=${OPT_FLAGS:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1}
+
 # REUSE=1 runs an existing build, MISSING=1 skips the tests that passed with it
 # already; KNOWN=1 runs the known-issues list, whose failures are reported but
 # do not fail the run; VFLAGS adds Verilator options
 if [ -n "${REUSE:-}" ] && [ -x "$build/obj/Vtb_top" ]; then
   :
-elif ! verilator --binary --timing --assert -j "$jobs" --top-module tb_top $coverage \
+elif ! verilator --binary --timing --assert -j "$jobs" --top-module tb_top $coverage -MAKEFLAGS "$opt" \
   --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style ${VFLAGS:-} \
   -I"$root/rtl/include" -I"$tb" -Mdir "$build/obj" -o Vtb_top \
   "$tb/bmx_tb_pkg.sv" "$tb/bmx_axi_if.sv" "$tb/bmx_axil_if.sv" $rtl $checkers "$tb/tb_top.sv" \
