@@ -13,5 +13,11 @@ set_input_delay -min $port_delay_min -clock clk $inputs
 set_output_delay -max $port_delay_max -clock clk [all_outputs]
 set_output_delay -min $port_delay_min -clock clk [all_outputs]
 
+# rst_n comes straight from the SoC's reset synchronizer flop, so only its
+# clock-to-Q and wire arrive before the edge; it gates the port valids and
+# readies within the cycle, as the reset rule of the interface needs
+set reset_delay_max [expr {0.1 * $clock_period}]
+set_input_delay -max $reset_delay_max -clock clk [get_ports rst_n]
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 3.898 [all_outputs]
