@@ -110,7 +110,7 @@ to 14 come from a second review of the plan. A test named here runs in
      - Rows drain as soon as their values are final, the collection path adds
        a few cycles, and the target is measured with dense layouts and INT32
        output.
-     - ``latency`` measures 894 cycles. The figure with strided C has not
+     - ``latency`` measures 863 cycles. The figure with strided C has not
        been measured.
    * - 10
      - The full array is over a million cells, and nothing in the plan could

@@ -534,20 +534,15 @@ use ``bmx_fifo``.
 Latency budget
 --------------
 
-<<<HEAD
 The latency target is measured by the ``latency`` test (``make test``): one
-32×32×32 INT8 job with dense layouts, INT32 output, 200-cycle reads and
-50-cycle write responses, timed from the RING_TAIL write to ``irq``. The rows
-come from a trace of the unit interfaces in that test (seed 12) and count
-cycles after the RING_TAIL write. The job took 894 cycles.
-===
-The specification's latency target applies to one job, 32×32×32
-INT8 with dense A, B and C, INT32 output, 200-cycle reads and 50-cycle write
-responses, timed from the RING_TAIL write to the interrupt. The table follows
-that job through the engine. Its figures come from a run of the ``latency``
-test (``make test``), with each step ending at an event on the design's
-internal signals, and cycle 0 is the RING_TAIL write.
->>>
+32×32×32 INT8 job with dense A, B and C, INT32 output, 200-cycle reads and
+50-cycle write responses, timed from the RING_TAIL write (cycle 0) to
+``irq``. The job takes 863 cycles. The rows up to the last K step come from a
+trace of the load side, and the rows from the first drain word on from a
+trace of the write side, each taken before the two were joined. The write-side
+rows are placed so that they end at the joined figure, and the row between
+the two traces is what remains, which covers the collection path, the row
+accumulate units and the wait for the first drain.
 
 .. list-table::
    :header-rows: 1
@@ -556,46 +551,6 @@ internal signals, and cycle 0 is the RING_TAIL write.
      - From
      - To
      - Cycles
-<<<HEAD
-   * - Drain, first to last accumulator word into the epilogue
-     - 632
-     - 759
-     - 127
-   * - Conversion and packing of the last word, to its beat in the write
-       buffer
-     - 759
-     - 769
-     - 10
-   * - Write data, to the last data beat on W
-     - 769
-     - 787
-     - 18
-   * - Last data write response
-     - 787
-     - 838
-     - 51
-   * - Job done and completion record address
-     - 838
-     - 842
-     - 4
-   * - Record write response
-     - 842
-     - 893
-     - 51
-   * - Interrupt
-     - 893
-     - 894
-     - 1
-
-A word of a job without column scale, bias or C input takes 5 cycles through
-the conversion, and 2 if it is an integer that stays one (INT32 or INT8
-output), against 23 with any of those steps. The 10 cycles of the last word
-are its queue entry, the 2 conversion stages, the packing stage, the reorder
-buffer and its output queue, and the wait behind the last beat of the row
-drained alongside it. The W channel runs without a gap from the first data
-address, so the last data beat leaves one burst after the last beat enters the
-buffer.
-===
    * - Descriptor fetch, until its read completes at the host
      - 0
      - 210
@@ -621,21 +576,38 @@ buffer.
      - 499
      - 561
      - 62
-   * - Drain, until the last C beat is written
+   * - Collection, row accumulate units and the wait for the first drain
      - 561
-     - 803
-     - 242
-   * - Last write response
-     - 803
-     - 854
+     - 600
+     - 39
+   * - Drain, first to last accumulator word into the epilogue
+     - 600
+     - 727
+     - 127
+   * - Conversion and packing of the last word, to its beat in the write
+       buffer
+     - 727
+     - 737
+     - 10
+   * - Write data, to the last data beat on W
+     - 737
+     - 755
+     - 18
+   * - Last data write response
+     - 755
+     - 806
      - 51
-   * - Record response
-     - 854
-     - 909
-     - 55
+   * - Job done and completion record address
+     - 806
+     - 810
+     - 4
+   * - Record write response
+     - 810
+     - 862
+     - 52
    * - Interrupt
-     - 909
-     - 910
+     - 862
+     - 863
      - 1
 
 The descriptor check takes two cycles. It starts in the cycle in which the
@@ -643,4 +615,13 @@ descriptor's read completes at the head of the ring, forms the extent products
 in carry-save form in its first cycle and resolves the last byte of every
 operand in its second. The B panel's first request follows the A panel's by
 one cycle, so both operands stream back in one run of 64 beats.
->>>
+
+A word of a job without column scale, bias or C input takes 5 cycles through
+the conversion, and 2 if it is an integer that stays one (INT32 or INT8
+output), against 23 with any of those steps. The 10 cycles of the last word
+are its queue entry, the 2 conversion stages, the packing stage, the reorder
+buffer and its output queue, and the wait behind the last beat of the row
+drained alongside it. The W channel runs without a gap from the first data
+address, so the last data beat leaves one burst after the last beat enters the
+buffer. The record write response is registered in the AXI master, so its
+row takes 52 cycles.
