@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed against the requirements before any RTL was
 written. Each row below is a failing case that was worked through by hand, the
 fix that went into the design, and the test or run that now covers it. Rows 11
-to 14 come from a second review of the plan. A test named here runs in
+to 14 come from a second review of the plan, and rows 15 to 18 from a review
+of the streamed write contract and the two load walkers. A test named here runs in
 ``make test`` (the regression and long lists) unless the row says otherwise.
 
 .. list-table::
@@ -151,3 +152,46 @@ to 14 come from a second review of the plan. A test named here runs in
        orientations can follow without a gap.
      - ``mxfp4_then_int8`` (MXFP4 128 × 128 × 352, then INT8 with
        transposed A)
+   * - 15
+     - With beats streamed into the write buffer, an accepted header whose
+       beats are still in the epilogue when its job is poisoned would be left
+       waiting for beats that are dropped, and the engine would hang (a full
+       buffer with WREADY low, then SLVERR on an earlier burst).
+     - high
+     - A beat is committed once it enters the epilogue's output queue and is
+       always handed over. A header is formed only after its last beat is
+       committed, and only ``wq_drop`` of an offered header may change.
+     - ``axi_write_error``, ``c_input_read_error_slverr`` and
+       ``c_input_read_error_decerr``, and the AXI unit testbench, which drops
+       bursts whose header comes before, with or after its beats. No test
+       places the poison in the cycle that a header is accepted.
+   * - 16
+     - A drop header that counted only the beats already handed over would
+       leave a beat on offer unclaimed, and it could later be written as the
+       first beat of the next job's burst. An open burst with no beat handed
+       over would need a header of zero beats.
+     - high
+     - A drop header claims every committed beat of the open burst, including
+       a beat on offer. A burst is open only once a beat is committed, so no
+       header claims zero beats.
+     - As row 15. No test places the poison in the cycle that a beat is on
+       offer with WREADY low.
+   * - 17
+     - The halt rule on the interface page (every issued write has its
+       response) could be met while a header with buffered beats was still
+       waiting to be issued, so a C write could follow the error record.
+     - low
+     - The interface page now asks for every C burst whose data was produced
+       to be issued and answered, or discarded. The design waits for every
+       unit to be idle before the flush, which already covered this.
+     - ``axi_write_error`` and ``error_last_panel``. No test checks the order
+       of C writes against the error record on the bus.
+   * - 18
+     - With two load walkers the B side can finish a panel before the A side
+       (a 4 × 1 block with a long A stride), so a sequencer that closed a half
+       on the last ``ld_issued`` would read missing A rows.
+     - low
+     - A half is loaded only when every kind it loads has reported its issue
+       count and has as many completions.
+     - ``int8_thin`` and ``mxfp4_1x16``, and the sequencer's bounded proof
+       (``make formal``, compute only on a loaded half)

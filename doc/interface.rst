@@ -562,7 +562,8 @@ requires every beat and every response.
      - Completion record write error (fatal, no record is written)
 
 The halt follows this order. Earlier jobs complete normally. Once every issued
-read has returned its last beat and every issued write has its response,
+read has returned its last beat, and every C write burst whose data the engine
+has produced has been issued and has its response or has been discarded,
 ``STATUS.halted`` is set with the error code, ERROR_INFO is loaded, and then the
 error record of the failed job is written. When its write response arrives,
 RING_HEAD advances past the failed job, JOB_COUNT increments and

@@ -155,6 +155,13 @@ requests that the command produced, once every one of them has been handed to
 the AXI port. The sequencer counts ``rdone`` pulses of the matching destination
 and half, and the panel is loaded when both agree.
 
+The two walkers of the address generator report ``ld_issued`` in either order,
+and the A side can finish after the B side (a 4 × 1 block with a long A stride
+sends 128 single-row A requests against 16 runs of B). The sequencer marks a
+half loaded only once the ``ld_issued`` of every kind that the half loads (two,
+or four with MX scales) has arrived and the ``rdone`` count of each kind equals
+its own report.
+
 Placement
 ~~~~~~~~~
 
@@ -324,11 +331,18 @@ The write buffer holds 32 beats, two bursts of 16. Because beats arrive in
 header order, the oldest burst that has not been issued always fits in the
 buffer, so the buffer cannot fill with beats that wait on each other.
 
-A burst of a poisoned job is dropped rather than written. When the epilogue
-meets a poisoned row while a burst is open, it sends the beats it has handed
-over so far under a header with ``wq_drop`` and skips the rest of the row. A
-header of a job poisoned while it waits in the epilogue is sent with
-``wq_drop`` as well. A header the master has already accepted is written.
+A burst of a poisoned job is dropped rather than written. A beat is committed
+once the epilogue takes it from its staging buffer into its output queue, and a
+committed beat is always handed over, whatever the poison of its tag. A header
+is formed only after the last beat it claims has been committed, so every beat
+of a header is on its way when the header is offered. When the epilogue meets
+a poisoned row while a burst is open, it sends every committed beat of that
+burst, including a beat still on offer, under a header with ``wq_drop``, and
+skips the uncommitted rest of the row. An open burst always has at least one
+committed beat, so a drop header never claims zero beats. A header of a job
+poisoned while it waits in the epilogue is sent with ``wq_drop`` as well. Only
+``wq_drop`` of an offered header may change, never its length. A header the
+master has already accepted is written.
 
 Compute: sequencer to scratchpad
 --------------------------------
