@@ -346,7 +346,7 @@ memory model from the AR, AW, R and B handshakes.
      - Replays the jobs, memory latencies and read errors written one a
        line in the file given with ``+JOB_FILE``, in doorbells as the file
        marks them, so that a failing case can be kept in a few lines. The
-       known-issues list runs the case files ``c_input_then_load.jobs`` and
+       regression runs the case files ``c_input_then_load.jobs`` and
        ``vector_two_blocks.jobs`` with it.
 
 Cover points
@@ -512,17 +512,18 @@ share a 32-byte beat.
        E5M2 to E4M3 and INT32 output, both operands transposed, and a
        transposed A with a longer even stride
 
-Most seeds of the random tests stop on one of two faults of the design
-that the known-issues list names, each with a reduced case file
-(``case_vector_blocks``, ``case_c_input_then_scale``). A third,
-``case_record_error_deep`` (an error on a completion record with eight
-jobs queued behind it), failed before the clean-up of the RTL and passes
-now, so it runs in the regression. The regression therefore runs the seeds
-that pass on the design as it stands (chosen again after each change of
-the RTL), and the known-issues list runs failing seeds of every random
-test. Every seed of ``random_long`` and
-``random_errors_long`` tried so far fails, so the long list has no random
-entry yet.
+Two assertions of the bound checkers stopped most seeds of the random tests
+at first. The request hold check found a design fault (the address
+generators let a C input read take the request port from a load request
+already on offer, now fixed) and also lacked the allowed withdrawal of a
+poisoned job's request. The vector check of the address generators was a
+checker fault: it rejected a pending vector read of the next block while the previous block's
+rows were still walked. A third, ``case_record_error_deep``, stopped on the
+sequencer's job hold check, which lacked the same allowed withdrawal. After
+the fixes every seed and case that had failed passes, and all of them run in
+the regression (``random_long`` and ``random_errors_long`` in the long
+list). Their reduced cases (``case_vector_blocks``,
+``case_c_input_then_scale``) stay in the regression.
 
 A random test prints its memory profile and every round in the case file
 format, so a failing seed becomes a case file by copying those lines from
@@ -684,13 +685,9 @@ registers for each job and ring.
      - ``random_errors``, ``case_coverage_errors``, ``error_last_panel``,
        ``scale_read_error``
 
-The tests named hold hits in their coverage files, read from one run of
-every regression entry with ``--coverage-user``, in which every bin was
-hit. That run was made before the clean-up of the RTL, with the random
-seeds of that time. The seeds now in the regression were chosen on the
-current RTL and have not yet been measured for coverage. The four
-long-list entries were not run for this, and the known-issues list is not
-counted.
+The tests named hold hits in their coverage files. ``make coverage`` reads
+every run of the regression and long lists, in which all 238 cover points are
+hit (see the verification page).
 
 Readings of the specification
 -----------------------------

@@ -410,16 +410,16 @@ Exclusions are listed in ``dv/coverage_waivers.tsv`` as a file pattern, a
 pattern of the source line and the reason, and are applied by the report step.
 No logic is removed for them.
 
-No exclusion is in force, and the waiver file holds none. The behavioural
-model of the RAM wrappers needs none, and their macro branch is not compiled
+One exclusion is in force. The entries of the generated K panel table
+(``bmx_kp_table.v``, 400 points) are constants chosen by block shape, format
+and transposes, written by ``scripts/gen_kp_table.py`` from the blocking rule,
+so an entry is data rather than a branch of logic. The behavioural model of
+the RAM wrappers needs no exclusion, and their macro branch is not compiled
 for simulation.
 
-The figures below come from the unit testbenches alone (``make test-unit``,
-all 40 tests passing, on the design after the clean-up that named the port
-widths), read by ``scripts/coverage_report.py``. The top-level testbench built
-with coverage did not finish building in the time available, so the host, sequencer, address generator, scratchpad and epilogue
-have no figures yet, and the checkers' cover points of those units are not yet
-counted.
+The figures below come from one ``make coverage`` run after ``make test``,
+which merges the unit testbenches and the regression and long lists (125
+coverage files), on the design as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -427,17 +427,41 @@ counted.
    * - Unit
      - Lines
      - Branches
-   * - AXI master (unit testbench)
-     - 347 of 347 (100%)
-     - 138 of 138 (100%)
-   * - MAC array (unit testbench)
+   * - Host interface
+     - 323 of 330 (97.9%)
+     - 209 of 213 (98.1%)
+   * - Sequencer
+     - 564 of 564 (100%)
+     - 226 of 226 (100%)
+   * - Address generators
+     - 465 of 465 (100%)
+     - 226 of 226 (100%)
+   * - AXI master
+     - 378 of 378 (100%)
+     - 152 of 152 (100%)
+   * - Scratchpad and feeders
+     - 256 of 256 (100%)
+     - 89 of 89 (100%)
+   * - MAC array
      - 126 of 126 (100%)
      - 41 of 41 (100%)
-   * - Row accumulate units (unit testbench)
+   * - Row accumulate units
+     - 494 of 494 (100%)
+     - 178 of 179 (99.4%)
+   * - Epilogue
      - 473 of 473 (100%)
-     - 173 of 173 (100%)
-   * - FIFO and RAM wrappers within these testbenches
-     - 26 of 26 (100%)
-     - 20 of 20 (100%)
+     - 257 of 257 (100%)
+   * - Common (FIFO, RAM wrappers, top level, K panel table less its entries)
+     - 29 of 29 (100%)
+     - 21 of 21 (100%)
+   * - Total
+     - 3,108 of 3,115 (99.8%)
+     - 1,399 of 1,404 (99.6%)
 
-The seven cover statements that the unit testbenches carry are all hit.
+All 238 cover points (the checkers' cover statements and the covergroup bins)
+are hit. The points not reached are the branch for a failed write of an error
+record and the default arm of the record state machine in ``bmx_host_comp``
+(lines 197 and 278), the branch in which a record waits for ``rec_ready``
+(line 269), one branch of the register write hold in ``bmx_host_regs`` (line
+200), and one arm of the row select of ``bmx_racc_drain`` (line 304), which
+depends on a parameter.
