@@ -159,7 +159,7 @@ module bmx_agen_load (
   wire s2_take = s2_valid_reg && !walk_busy[s2_walker] && s2_other_free;
   wire s2_move = !s2_valid_reg || s2_take || poison[s2_job_reg];
   wire s1_move = !s1_valid_reg || s2_move || poison[s1_job_reg];
-  assign ld_ready = s1_move || poison[cmd_job];
+  assign ld_ready = s1_move;
 
   wire cmd_load = cmd_valid && s1_move && !poison[cmd_job];
   wire s1_load = s1_valid_reg && s2_move && !poison[s1_job_reg];

@@ -118,8 +118,9 @@ write.
 | INT8, same shape, INT32 out | | 98.8% | `make test-perf` (`utilization`) |
 | E4M3, same shape, column scale and bias, BF16 out | | 98.8% | `make test-perf` (`utilization_e4m3_vectors`) |
 | INT8, same shape, BF16 out, 200-cycle write responses | | 98.6% | `make test-perf` (`utilization_write_slow`) |
-@COVERAGE@
-| SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS | @FORMAL@ | `make formal` |
+| Line and branch coverage of `rtl/`, every unit (Kp table entries excluded) | ≥ 90% each | lowest unit: host, 97.9% of lines, 98.1% of branches; total 99.8% and 99.6% | `make coverage` |
+| Cover points (checker cover statements and covergroup bins) | every one hit | 238 of 238 | `make coverage` |
+| SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS | 8 of 8 PASS in 61 s | `make formal` |
 | Mutants, 30 rows | every one killed or proved equivalent, at most two waived | @MUTANTS@ | `make mutants` |
 | Murphi message model | no error | 2,886 states, no error | `make model` |
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 41,811 states, no error, no deadlock, in 487 s at a load average of 28 | `make model` |
@@ -127,4 +128,46 @@ write.
 
 ## Known issues
 
-@KNOWN@
+- Timing is not closed at 450 MHz. After `make place UNIT=<unit>` at the
+  slow corner, with half of the period left to logic beyond each unit port,
+  the first attempt failed on paths from input ports in the host (−389 ps),
+  address generators (−414 ps), AXI master (−322 ps) and sequencer
+  (−318 ps), while every register-to-register path met. @SECOND@ The
+  scratchpad, the epilogue and the row accumulate units at reduced size have
+  not been placed, so the pipelined epilogue and drain paths have no
+  post-placement figure. The figures are in syn/README.rst.
+- `make synth` maps the full-size design hierarchically (about 2.62 million
+  cells and 97 macros, 49 minutes, 1.2 GB), but OpenSTA does not read the
+  joined netlist, because Yosys writes parameter overrides on the
+  black-boxed MAC cell instances. The full-size design is not timed.
+  `make pnr` (routing) and the gate-level test from X in Icarus are not
+  built.
+- The sequencer, the AXI master and the drain are proved only to a bounded
+  depth (20 cycles, 12 for reads and 10 for writes, and 14), because abc pdr
+  did not converge on them. The AXI write proof leaves out dropped bursts
+  (`wq_drop`) and headers that follow their beats.
+- `make model` runs past its five-minute limit on a loaded machine: the
+  pipeline model took 487 s at a load average of 28 (about 5.5 minutes of
+  CPU time). The model holds two jobs of one tile each, and leaves jobs of
+  several tiles, rows or blocks to the message model.
+- No test places a poison in the cycle that a write header is accepted or
+  that a beat is on offer with WREADY low (design review rows 15 and 16),
+  and no test checks the order of C writes against the error record on the
+  bus (row 17).
+- A job with column scale or bias holds the first drain of every block until
+  the previous block has left the epilogue and the new vectors have arrived,
+  because there is one vector buffer. At M = N = 512 and K = 1,024 the wait
+  is hidden behind compute, and shapes with one K panel per block have not
+  been measured.
+- A stream of short-K jobs waits on tile slots, because the C gate holds a
+  job's drains until the previous job's record is back. Its throughput has
+  not been measured.
+- The descriptor prefetch holds four descriptors besides the four jobs
+  inside, so up to eight entries past RING_HEAD can be read.
+- The rows of the latency budget in doc/microarchitecture.rst come from two
+  traces taken before the load side and the write side were joined. Only the
+  total (863 cycles) was measured on the joined design.
+- The testbench has two replay formats for reduced cases, the `.case` files
+  of the random tests and the `.jobs` files of `job_file`, which do the same
+  job and should be folded into one.
+@MUTKNOWN@
