@@ -61,6 +61,11 @@ def seeds():
     return found
 
 
+# a hung mutant is caught by the testbench's cycle watchdog, set here to about six
+# times the longest top-level test of the table (int8_blocks, 68,000 cycles)
+MAX_CYCLES = 400000
+
+
 def command(scratch, row, jobs):
     """Shell command of the row's test and the executables that show it was built."""
     words = row["test"].split()
@@ -80,7 +85,7 @@ def command(scratch, row, jobs):
         return line, ["obj/" + BENCHES[unit][0]]
     known = seeds()
     with open(os.path.join(scratch, "cases.list"), "w") as handle:
-        handle.writelines("%s %s\n" % (name, known[name]) for name in words)
+        handle.writelines("%s %s +MAX_CYCLES=%d\n" % (name, known[name], MAX_CYCLES) for name in words)
     line = "TEST_TIMEOUT=3000 dv/scripts/run_tests.sh tb cases.list %d" % jobs
     return line, ["tb/obj/Vtb_top"]
 
