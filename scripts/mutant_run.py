@@ -61,9 +61,11 @@ def seeds():
     return found
 
 
-# a hung mutant is caught by the testbench's cycle watchdog, set here to about six
-# times the longest top-level test of the table (int8_blocks, 68,000 cycles)
+# a hung mutant is caught by the testbench's watchdogs: the cycle limit at about six
+# times the longest top-level test of the table (int8_blocks, 68,000 cycles), and
+# the idle limit, cycles without a transfer on either port
 MAX_CYCLES = 400000
+IDLE_CYCLES = 20000
 
 
 def command(scratch, row, jobs):
@@ -85,7 +87,8 @@ def command(scratch, row, jobs):
         return line, ["obj/" + BENCHES[unit][0]]
     known = seeds()
     with open(os.path.join(scratch, "cases.list"), "w") as handle:
-        handle.writelines("%s %s +MAX_CYCLES=%d\n" % (name, known[name], MAX_CYCLES) for name in words)
+        handle.writelines("%s %s +MAX_CYCLES=%d +IDLE_CYCLES=%d\n" % (name, known[name], MAX_CYCLES, IDLE_CYCLES)
+                          for name in words)
     line = "TEST_TIMEOUT=3000 dv/scripts/run_tests.sh tb cases.list %d" % jobs
     return line, ["tb/obj/Vtb_top"]
 
