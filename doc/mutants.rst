@@ -116,13 +116,16 @@ The rows and their results are listed below. Rows 2, 3, 5, 12, 13, 27, 29 and
 30 survived the first full run because the test then named for them could not
 reach the line. Each now names a test that reaches it, and the new tests
 (``int8_blocks``, ``int8_large_sums`` and the descriptor read check of the AXI
-unit testbench) are part of the regression. Both new top-level tests pass on
-the unmodified design after the last merge. The results come from
-``scripts/mutant_run.py`` runs on the design after the clean-up that named the
-port widths, except where the table says otherwise. Those rows were killed in
-the first full run or in runs before the clean-up and have not been run again
-since. The last changes to the epilogue, the write path and the sequencer that
-came with the clean-up have not yet been through a full ``make mutants``.
+unit testbench) are part of the regression. The results come from one
+``make mutants`` run on the design as it stands, except rows 13 and 32, which
+were run again on their own after the idle watchdog was added, because with
+the cycle limit alone a hung mutant ran for most of an hour in the
+unoptimized build.
+
+A top-level mutant test runs with two watchdogs of the testbench: a cycle
+limit of 400,000 cycles, about six times the longest test of the table
+(``int8_blocks``, 68,000 cycles), and an idle limit that fails the test when
+neither port has a transfer for 20,000 cycles. Both count as kills.
 
 Row 26 (the NaN guard of ReLU in ``bmx_epi_convert`` stuck at 0) was removed
 because the rework of the epilogue's output stages removed its line. Row 31
@@ -142,7 +145,7 @@ drawn from the same stratum (control, other units).
    * - 1
      - axi
      - done without truncation stuck at 1 (``bmx_axi_rd_data.v``)
-     - failed, ``dv/unit/axi/run.sh random``
+     - killed, ``dv/unit/axi/run.sh random``
    * - 2
      - axi
      - truncation pop condition inverted (``bmx_axi_rd_data.v``)
@@ -150,7 +153,7 @@ drawn from the same stratum (control, other units).
    * - 3
      - axi
      - truncation head level off by one (``bmx_axi_rd_data.v``)
-     - failed, ``dv/unit/axi/run.sh poison``
+     - killed, ``dv/unit/axi/run.sh poison``
    * - 4
      - racc
      - delay tap match inverted (``bmx_row_acc.v``)
@@ -186,11 +189,11 @@ drawn from the same stratum (control, other units).
    * - 13
      - seq
      - job table head never advances (``bmx_seq.v``)
-     - killed (cycle watchdog), before the clean-up, ``int8_edges``
+     - killed (watchdog), ``int8_edges``
    * - 14
      - seq
      - good record count cleared without a flush (``bmx_seq.v``)
-     - waived (see below), ``(none)``
+     - waived (see below)
    * - 16
      - racc
      - subnormal shift clamp > to >= (``bmx_racc_convert.v``)
@@ -198,7 +201,7 @@ drawn from the same stratum (control, other units).
    * - 17
      - racc
      - aligned value arms swapped (``bmx_row_acc.v``)
-     - failed, ``dv/unit/racc/run.sh random``
+     - killed, ``dv/unit/racc/run.sh random``
    * - 18
      - racc
      - sign of infinity arms swapped (``bmx_racc_convert.v``)
@@ -234,11 +237,11 @@ drawn from the same stratum (control, other units).
    * - 27
      - spad
      - scale B write enable && to || (``bmx_spad_scale.v``)
-     - killed, before the clean-up, ``mxfp4``
+     - killed, ``mxfp4``
    * - 28
      - spad
      - bank A read == to != (``bmx_spad.v``)
-     - killed in the first full run, ``int8_random``
+     - killed, ``int8_random``
    * - 29
      - epi
      - FP32 rounding increment dropped (``bmx_epi_convert.v``)
@@ -254,11 +257,11 @@ drawn from the same stratum (control, other units).
    * - 32
      - agen
      - run busy stuck at 1 (``bmx_agen_walk.v``)
-     - drawn, not yet run
+     - killed (watchdog), ``int8_odd_strides``
    * - 33
      - agen
      - N left of the tile off by one (``bmx_agen_load.v``)
-     - drawn, not yet run
+     - killed, ``int8_odd_strides``
 
 Row 5 is caught by a check that every test of the AXI unit testbench now
 makes: when both request ports offer, a descriptor read lets at most one

@@ -121,7 +121,7 @@ write.
 | Line and branch coverage of `rtl/`, every unit (Kp table entries excluded) | ≥ 90% each | lowest unit: host, 97.9% of lines, 98.1% of branches; total 99.8% and 99.6% | `make coverage` |
 | Cover points (checker cover statements and covergroup bins) | every one hit | 238 of 238 | `make coverage` |
 | SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS | 8 of 8 PASS in 61 s | `make formal` |
-| Mutants, 30 rows | every one killed or proved equivalent, at most two waived | @MUTANTS@ | `make mutants` |
+| Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` |
 | Murphi message model | no error | 2,886 states, no error | `make model` |
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 41,811 states, no error, no deadlock, in 487 s at a load average of 28 | `make model` |
 | Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | sequencer +180, address generators +193, AXI master +249, one row unit +589, 4 × 4 array +694, host −354 ps; scratchpad, epilogue and 8 row units not placed | `make place UNIT=<unit>` |
@@ -174,4 +174,8 @@ write.
 - The testbench has two replay formats for reduced cases, the `.case` files
   of the random tests and the `.jobs` files of `job_file`, which do the same
   job and should be folded into one.
-@MUTKNOWN@
+- Mutant row 14 is waived, with its reason on the mutants page: eqy cannot
+  show that the changed count is never used while every job is poisoned.
+- A full `.ci/run` has not been timed in one run. Its phases took lint 63 s,
+  elab 79 s, test 881 s, formal 61 s and mutants about 30 minutes on this
+  8-core machine, about 50 minutes in all against an aim of half an hour.
