@@ -79,7 +79,7 @@ run_one() {
 export -f run_one
 export root build
 grep -v -e '^ *#' -e '^ *$' "$cases" >"$build/cases.run"
-xargs -P "${PARALLEL:-1}" -L 1 bash -c 'run_one "$@"' run_one <"$build/cases.run"
+xargs -r -P "${PARALLEL:-1}" -L 1 bash -c 'run_one "$@"' run_one <"$build/cases.run"
 
 passed=0
 failed=0
