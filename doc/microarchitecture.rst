@@ -69,7 +69,9 @@ Job context, poison and flush
        drop queued work of that tag. Work already handed to the AXI port
        finishes. The AXI master takes the level through a register, so it
        can still issue one burst of the tag in the cycle the bit rises, and
-       that burst finishes like any other.
+       that burst finishes like any other. The epilogue takes it through a
+       register for ``wq_drop``, so a burst header of the tag that is accepted
+       in the cycle the bit rises is written.
    * - ``flush``
      - seq
      - Pulse once every unit reports idle after an error. Units clear their
@@ -340,9 +342,9 @@ a poisoned row while a burst is open, it sends every committed beat of that
 burst, including a beat still on offer, under a header with ``wq_drop``, and
 skips the uncommitted rest of the row. An open burst always has at least one
 committed beat, so a drop header never claims zero beats. A header of a job
-poisoned while it waits in the epilogue is sent with ``wq_drop`` as well. Only
-``wq_drop`` of an offered header may change, never its length. A header the
-master has already accepted is written.
+poisoned while it waits in the epilogue is sent with ``wq_drop`` as well, from
+the cycle after the poison bit rises. Only ``wq_drop`` of an offered header may
+change, never its length. A header the master has already accepted is written.
 
 Compute: sequencer to scratchpad
 --------------------------------

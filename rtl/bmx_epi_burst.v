@@ -60,6 +60,19 @@ module bmx_epi_burst (
   localparam [LEN_W-1:0] LEN_MAX = 4'd15;
   localparam [6:0] PAGE_LAST = 7'h7F;
 
+  // poison through a register for the drop flag, because wq_drop is an
+  // output and the poison port would otherwise reach it in the same cycle. A
+  // header accepted in the cycle a bit rises is therefore written.
+  reg [`BMX_JOBS-1:0] poison_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      poison_reg <= {`BMX_JOBS{1'b0}};
+    end else begin
+      poison_reg <= poison;
+    end
+  end
+
   // staging space, freed as the walker passes each slot
   reg  [SLOT_W:0] alloc_reg;
   reg  [SLOT_W:0] walk_ptr_reg;
@@ -233,7 +246,7 @@ module bmx_epi_burst (
 
   // the beats of a header are already on their way, so a header of a job
   // poisoned meanwhile is handed over as a drop rather than discarded
-  wire head_discard = head_drop || poison[head_job];
+  wire head_discard = head_drop || poison_reg[head_job];
 
   assign head_pop = head_valid && wq_ready;
 
