@@ -61,14 +61,14 @@ module bmx_spad (
 );
 
   localparam BANKS = `BMX_SPAD_BANKS;
-  localparam BANK_SEL_W = 4;
+  localparam BANK_SEL_W = `BMX_HALF_BANK_W + 1;
   localparam AW = `BMX_BANK_AW;
   localparam WIDTH = `BMX_DATA_W;
   localparam LANES = `BMX_ROWS;
-  localparam FMT_W = 2;
+  localparam FMT_W = `BMX_GRP_FMT_W;
   localparam DEST_AW = `BMX_DEST_ADDR_W;
-  localparam [4:0] FIRST_STEP = 5'd0;
-  localparam [4:0] LAST_STEP = 5'd31;
+  localparam [`BMX_STEP_W-1:0] FIRST_STEP = 0;
+  localparam [`BMX_STEP_W-1:0] LAST_STEP = {`BMX_STEP_W{1'b1}};
 
   // write stage
   reg wr_bank_reg;
@@ -135,7 +135,7 @@ module bmx_spad (
       .rst_n          (rst_n),
       .ctx_valid      (ctx_valid),
       .ctx_job        (ctx_job),
-      .ctx_fmt        (ctx_desc[1:0]),
+      .ctx_fmt        (ctx_desc[FMT_W-1:0]),
       .ctx_trans_a    (ctx_desc[`BMX_CTL_TRANS_A]),
       .ctx_trans_b    (ctx_desc[`BMX_CTL_TRANS_B]),
       .poison         (poison),
@@ -188,8 +188,8 @@ module bmx_spad (
 
   // banks. A reads bank step mod 8 and B four banks on, so the two streams
   // never meet, and writes only reach the half that is not being read.
-  localparam [2:0] A_OFFSET = `BMX_A_BANK_OFFSET;
-  localparam [2:0] B_OFFSET = `BMX_B_BANK_OFFSET;
+  localparam [`BMX_HALF_BANK_W-1:0] A_OFFSET = `BMX_A_BANK_OFFSET;
+  localparam [`BMX_HALF_BANK_W-1:0] B_OFFSET = `BMX_B_BANK_OFFSET;
 
   wire [BANK_SEL_W-1:0] rd_a_bank = {rd_half, rd_bank + A_OFFSET};
   wire [BANK_SEL_W-1:0] rd_b_bank = {rd_half, rd_bank + B_OFFSET};
@@ -279,7 +279,7 @@ module bmx_spad (
     end else begin
       lane_active_reg <= {lane_active_reg[LANES-2:0], sk_valid};
       lane_last_reg   <= {lane_last_reg[LANES-2:0], sk_valid && (sk_step == LAST_STEP)};
-      lane_fmt_reg    <= {lane_fmt_reg[(LANES-1)*FMT_W-1:0], sk_valid ? sk_fmt : 2'd0};
+      lane_fmt_reg    <= {lane_fmt_reg[(LANES-1)*FMT_W-1:0], sk_valid ? sk_fmt : {FMT_W{1'b0}}};
     end
   end
 
@@ -314,7 +314,7 @@ module bmx_spad (
       .flush       (flush),
       .wr_valid    (wr_scale_a_reg || wr_scale_b_reg),
       .wr_operand_b(wr_scale_b_reg),
-      .wr_addr     (wr_addr_reg[7:0]),
+      .wr_addr     (wr_addr_reg[`BMX_SCALE_AW-1:0]),
       .wr_data     (wr_data_reg),
       .rd_valid    (sc_valid),
       .rd_half     (rd_half),

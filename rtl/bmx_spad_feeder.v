@@ -67,14 +67,19 @@ module bmx_spad_feeder (
     output wire feeder_idle
 );
 
-  localparam STEP_W = 5;
-  localparam GROUP_W = 3;
-  localparam LAST_STEP = 5'd31;
-  localparam ROW_END = 3'd7;
-  localparam FMT_MXFP4 = 2'd3;
+  localparam STEP_W = `BMX_STEP_W;
+  localparam GROUP_W = `BMX_GROUPS_W - 1;
+  localparam FMT_W = `BMX_GRP_FMT_W;
+  localparam BANK_W = `BMX_HALF_BANK_W;
+  localparam [STEP_W-1:0] LAST_STEP = {STEP_W{1'b1}};
+  localparam [BANK_W-1:0] ROW_END = {BANK_W{1'b1}};
+  localparam [FMT_W-1:0] FMT_MXFP4 = `BMX_GRP_MXFP4;
+  localparam [`BMX_GROUPS_W-1:0] ONE_GROUP = 1;
+  localparam [`BMX_GROUPS_W-1:0] TWO_GROUPS = 2;
   localparam LANES = `BMX_ROWS;
   localparam AW = `BMX_BANK_AW;
-  localparam CMD_W = `BMX_JOB_W + 1 + 4 + 4 + 4 + 6 + 6 + 6 + `BMX_SLOT_W + 3 + 5 + 5 + AW;
+  localparam CMD_W = `BMX_JOB_W + 1 + 2 * `BMX_TILE_W + `BMX_GROUPS_W + 3 * `BMX_VALID_W +
+      `BMX_SLOT_W + 3 + 2 * `BMX_PITCH_W + AW;
 
   // job context per tag
   reg [`BMX_GRP_FMT_W-1:0] ctx_fmt_reg[0:`BMX_JOBS-1];
@@ -85,7 +90,7 @@ module bmx_spad_feeder (
     integer tag;
     if (!rst_n) begin
       for (tag = 0; tag < `BMX_JOBS; tag = tag + 1) begin
-        ctx_fmt_reg[tag] <= 2'd0;
+        ctx_fmt_reg[tag] <= {FMT_W{1'b0}};
       end
       ctx_trans_a_reg <= {`BMX_JOBS{1'b0}};
       ctx_trans_b_reg <= {`BMX_JOBS{1'b0}};
@@ -137,21 +142,21 @@ module bmx_spad_feeder (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  wire [ `BMX_JOB_W-1:0] q_job;
-  wire                   q_half;
-  wire [            3:0] q_ti;
-  wire [            3:0] q_tj;
-  wire [            3:0] q_groups;
-  wire [            5:0] q_kv_last;
-  wire [            5:0] q_mv;
-  wire [            5:0] q_nv;
-  wire [`BMX_SLOT_W-1:0] q_slot;
-  wire                   q_first;
-  wire                   q_last;
-  wire                   q_release;
-  wire [            4:0] q_a_pitch;
-  wire [            4:0] q_b_pitch;
-  wire [         AW-1:0] q_b_base;
+  wire [   `BMX_JOB_W-1:0] q_job;
+  wire                     q_half;
+  wire [  `BMX_TILE_W-1:0] q_ti;
+  wire [  `BMX_TILE_W-1:0] q_tj;
+  wire [`BMX_GROUPS_W-1:0] q_groups;
+  wire [ `BMX_VALID_W-1:0] q_kv_last;
+  wire [ `BMX_VALID_W-1:0] q_mv;
+  wire [ `BMX_VALID_W-1:0] q_nv;
+  wire [  `BMX_SLOT_W-1:0] q_slot;
+  wire                     q_first;
+  wire                     q_last;
+  wire                     q_release;
+  wire [ `BMX_PITCH_W-1:0] q_a_pitch;
+  wire [ `BMX_PITCH_W-1:0] q_b_pitch;
+  wire [           AW-1:0] q_b_base;
 
   assign {q_job, q_half, q_ti, q_tj, q_groups, q_kv_last, q_mv, q_nv, q_slot, q_first, q_last,
           q_release, q_a_pitch, q_b_pitch, q_b_base} = queue_data;
@@ -175,7 +180,7 @@ module bmx_spad_feeder (
     input [`BMX_PITCH_W-1:0] pitch;
     reg [AW-1:0] four_pitch;
     begin
-      four_pitch = {1'b0, pitch, 2'b00};
+      four_pitch = {{(AW - `BMX_PITCH_W - 2) {1'b0}}, pitch, 2'b00};
       tile_rows = (tile[0] ? four_pitch : {AW{1'b0}}) +
           (tile[1] ? {four_pitch[AW-2:0], 1'b0} : {AW{1'b0}}) +
           (tile[2] ? {four_pitch[AW-3:0], 2'b00} : {AW{1'b0}}) +
@@ -184,32 +189,34 @@ module bmx_spad_feeder (
   endfunction
 
   // command preparation
-  wire [1:0] q_fmt = ctx_fmt_reg[q_job];
+  wire [FMT_W-1:0] q_fmt = ctx_fmt_reg[q_job];
   wire q_mx = (q_fmt == FMT_MXFP4);
   wire q_a_lane_major = !ctx_trans_a_reg[q_job];
   wire q_b_lane_major = ctx_trans_b_reg[q_job];
-  wire [AW-1:0] q_a_column = q_mx ? {{(AW - 3) {1'b0}}, q_ti[3:1]} : {{(AW - 4) {1'b0}}, q_ti};
-  wire [AW-1:0] q_b_column = q_mx ? {{(AW - 3) {1'b0}}, q_tj[3:1]} : {{(AW - 4) {1'b0}}, q_tj};
+  wire [AW-1:0] q_a_column = q_mx ? {{(AW - `BMX_TILE_W + 1) {1'b0}}, q_ti[`BMX_TILE_W-1:1]} :
+      {{(AW - `BMX_TILE_W) {1'b0}}, q_ti};
+  wire [AW-1:0] q_b_column = q_mx ? {{(AW - `BMX_TILE_W + 1) {1'b0}}, q_tj[`BMX_TILE_W-1:1]} :
+      {{(AW - `BMX_TILE_W) {1'b0}}, q_tj};
   wire [AW-1:0] q_a_start = q_a_lane_major ? tile_rows(q_ti, q_a_pitch) : q_a_column;
   wire [AW-1:0] q_b_start = q_b_base + (q_b_lane_major ? tile_rows(q_tj, q_b_pitch) : q_b_column);
 
   reg pre_valid_reg;
   reg [`BMX_JOB_W-1:0] pre_job_reg;
   reg pre_half_reg;
-  reg [3:0] pre_ti_reg;
-  reg [3:0] pre_tj_reg;
-  reg [3:0] pre_groups_reg;
-  reg [5:0] pre_mv_reg;
-  reg [5:0] pre_nv_reg;
+  reg [`BMX_TILE_W-1:0] pre_ti_reg;
+  reg [`BMX_TILE_W-1:0] pre_tj_reg;
+  reg [`BMX_GROUPS_W-1:0] pre_groups_reg;
+  reg [`BMX_VALID_W-1:0] pre_mv_reg;
+  reg [`BMX_VALID_W-1:0] pre_nv_reg;
   reg [`BMX_SLOT_W-1:0] pre_slot_reg;
   reg pre_first_reg;
   reg pre_last_reg;
   reg pre_release_reg;
-  reg [4:0] pre_a_pitch_reg;
-  reg [4:0] pre_b_pitch_reg;
+  reg [`BMX_PITCH_W-1:0] pre_a_pitch_reg;
+  reg [`BMX_PITCH_W-1:0] pre_b_pitch_reg;
   reg [AW-1:0] pre_a_start_reg;
   reg [AW-1:0] pre_b_start_reg;
-  reg [1:0] pre_fmt_reg;
+  reg [FMT_W-1:0] pre_fmt_reg;
   reg pre_mx_reg;
   reg pre_a_lane_major_reg;
   reg pre_b_lane_major_reg;
@@ -238,18 +245,18 @@ module bmx_spad_feeder (
   reg [AW-1:0] act_b_group_next;
   reg [`BMX_JOB_W-1:0] act_job_reg;
   reg act_half_reg;
-  reg [3:0] act_ti_reg;
-  reg [3:0] act_tj_reg;
-  reg [3:0] act_groups_reg;
-  reg [5:0] act_mv_reg;
-  reg [5:0] act_nv_reg;
+  reg [`BMX_TILE_W-1:0] act_ti_reg;
+  reg [`BMX_TILE_W-1:0] act_tj_reg;
+  reg [`BMX_GROUPS_W-1:0] act_groups_reg;
+  reg [`BMX_VALID_W-1:0] act_mv_reg;
+  reg [`BMX_VALID_W-1:0] act_nv_reg;
   reg [`BMX_SLOT_W-1:0] act_slot_reg;
   reg act_first_reg;
   reg act_last_reg;
   reg act_release_reg;
-  reg [4:0] act_a_pitch_reg;
-  reg [4:0] act_b_pitch_reg;
-  reg [1:0] act_fmt_reg;
+  reg [`BMX_PITCH_W-1:0] act_a_pitch_reg;
+  reg [`BMX_PITCH_W-1:0] act_b_pitch_reg;
+  reg [FMT_W-1:0] act_fmt_reg;
   reg act_mx_reg;
   reg act_a_lane_major_reg;
   reg act_b_lane_major_reg;
@@ -302,10 +309,10 @@ module bmx_spad_feeder (
   // read addresses step by one pitch every eight reads. At the end of a group
   // a K-major stream carries on, and a lane-major stream returns to its first
   // row and moves to the next word (every second group for MXFP4).
-  wire row_end = (act_step_reg[2:0] == ROW_END);
+  wire row_end = (act_step_reg[BANK_W-1:0] == ROW_END);
   wire word_step = !act_mx_reg || act_group_reg[0];
-  wire [AW-1:0] a_addr_stepped = act_a_addr_reg + {{(AW - 5) {1'b0}}, act_a_pitch_reg};
-  wire [AW-1:0] b_addr_stepped = act_b_addr_reg + {{(AW - 5) {1'b0}}, act_b_pitch_reg};
+  wire [AW-1:0] a_addr_stepped = act_a_addr_reg + {{(AW - `BMX_PITCH_W) {1'b0}}, act_a_pitch_reg};
+  wire [AW-1:0] b_addr_stepped = act_b_addr_reg + {{(AW - `BMX_PITCH_W) {1'b0}}, act_b_pitch_reg};
   wire [AW-1:0] a_group_stepped = act_a_group_reg + {{(AW - 1) {1'b0}}, word_step};
   wire [AW-1:0] b_group_stepped = act_b_group_reg + {{(AW - 1) {1'b0}}, word_step};
 
@@ -325,7 +332,7 @@ module bmx_spad_feeder (
       act_skip_next       = poison[pre_job_reg];
       act_step_next       = {STEP_W{1'b0}};
       act_group_next      = {GROUP_W{1'b0}};
-      act_last_group_next = (pre_groups_reg == 4'd1);
+      act_last_group_next = (pre_groups_reg == ONE_GROUP);
       act_a_addr_next     = pre_a_start_reg;
       act_b_addr_next     = pre_b_start_reg;
       act_a_group_next    = pre_a_start_reg;
@@ -336,7 +343,7 @@ module bmx_spad_feeder (
       act_step_next = act_step_reg + 1'b1;
       if (act_group_end) begin
         act_group_next      = act_group_reg + 1'b1;
-        act_last_group_next = ({1'b0, act_group_reg} + 4'd2 == act_groups_reg);
+        act_last_group_next = ({1'b0, act_group_reg} + TWO_GROUPS == act_groups_reg);
         act_a_group_next    = a_group_stepped;
         act_b_group_next    = b_group_stepped;
         act_a_addr_next     = act_a_lane_major_reg ? a_group_stepped : a_addr_stepped;
@@ -396,7 +403,7 @@ module bmx_spad_feeder (
   // read issue
   assign rd_valid  = act_valid_reg && !act_skip_reg;
   assign rd_half   = act_half_reg;
-  assign rd_bank   = act_step_reg[2:0];
+  assign rd_bank   = act_step_reg[BANK_W-1:0];
   assign rd_a_addr = act_a_addr_reg;
   assign rd_b_addr = act_b_addr_reg;
 
@@ -422,7 +429,8 @@ module bmx_spad_feeder (
   wire group_last = act_last_reg && act_last_group_reg;
 
   // read pipeline to the skew buffer write
-  localparam META_W = STEP_W + 1 + 2 + 4 + 2 * LANES + `BMX_JOB_W + `BMX_SLOT_W + 2 + 12;
+  localparam META_W = STEP_W + 1 + FMT_W + 4 + 2 * LANES + `BMX_JOB_W + `BMX_SLOT_W + 2 +
+      2 * `BMX_VALID_W;
 
   wire [META_W-1:0] issue_meta = {
     act_step_reg,

@@ -38,11 +38,11 @@ module bmx_spad_scale (
     output wire [  `BMX_SCALE_W-1:0] grp_bscale
 );
 
-  localparam WORDS = 128;
-  localparam WORD_AW = 7;
+  localparam WORD_AW = `BMX_SCALE_WORD_W;
+  localparam WORDS = 1 << WORD_AW;
   localparam WIDTH = `BMX_DATA_W;
   localparam LANES = `BMX_ROWS;
-  localparam SCALE_W = 8;
+  localparam SCALE_W = `BMX_SCALE_W;
   localparam [SCALE_W-1:0] UNIT = `BMX_E8M0_ONE;
 
   // one RAM per half and operand
@@ -139,7 +139,7 @@ module bmx_spad_scale (
       grp_slot     <= {`BMX_SLOT_W{1'b0}};
       grp_first    <= 1'b0;
       grp_last     <= 1'b0;
-      grp_fmt      <= 2'd0;
+      grp_fmt      <= {`BMX_GRP_FMT_W{1'b0}};
       grp_ascale   <= {LANES{UNIT}};
       b_stream_reg <= {LANES{UNIT}};
     end else if (gc_valid) begin

@@ -14,7 +14,7 @@ module bmx_spad_skew (
 
   localparam LANES = `BMX_ROWS;
   localparam DEPTH = `BMX_GROUP;
-  localparam CODE_W = 8;
+  localparam CODE_W = `BMX_CODE_W;
   localparam LANE_W = DEPTH * CODE_W;
 
   // Position p of a lane holds the code presented p cycles later, and every
@@ -29,7 +29,7 @@ module bmx_spad_skew (
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_next[lane] = {{CODE_W{1'b0}}, lane_reg[lane][LANE_W-1:CODE_W]};
       // lane-major words fill one lane, K-major words one position per lane
-      if (wr_valid && wr_lane_major && (wr_step == lane[4:0])) begin
+      if (wr_valid && wr_lane_major && (wr_step == lane[`BMX_STEP_W-1:0])) begin
         lane_next[lane] = wr_codes;
       end else if (wr_valid && !wr_lane_major) begin
         lane_next[lane][CODE_W*lane+:CODE_W] = wr_codes[CODE_W*lane+:CODE_W];

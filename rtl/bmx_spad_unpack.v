@@ -10,6 +10,8 @@ module bmx_spad_unpack (
 
   localparam ELEMENTS = `BMX_GROUP;
   localparam HALF_W = `BMX_DATA_W / 2;
+  localparam CODE_W = `BMX_CODE_W;
+  localparam NIBBLE_W = `BMX_CODE_W / 2;
 
   wire [HALF_W-1:0] nibbles = nibble_half ? word[`BMX_DATA_W-1:HALF_W] : word[HALF_W-1:0];
 
@@ -18,11 +20,11 @@ module bmx_spad_unpack (
     integer e;
     for (e = 0; e < ELEMENTS; e = e + 1) begin
       if (!mask[e]) begin
-        codes[8*e+:8] = 8'd0;
+        codes[CODE_W*e+:CODE_W] = {CODE_W{1'b0}};
       end else if (mx) begin
-        codes[8*e+:8] = {4'd0, nibbles[4*e+:4]};
+        codes[CODE_W*e+:CODE_W] = {{(CODE_W - NIBBLE_W) {1'b0}}, nibbles[NIBBLE_W*e+:NIBBLE_W]};
       end else begin
-        codes[8*e+:8] = word[8*e+:8];
+        codes[CODE_W*e+:CODE_W] = word[CODE_W*e+:CODE_W];
       end
     end
   end

@@ -109,6 +109,12 @@
 `define BMX_OUT_E4M3 3'd3
 `define BMX_OUT_INT8 3'd4
 
+// group formats inside the array, the low two bits of the input format
+`define BMX_GRP_INT8 2'd0
+`define BMX_GRP_E4M3 2'd1
+`define BMX_GRP_E5M2 2'd2
+`define BMX_GRP_MXFP4 2'd3
+
 // descriptor control word fields
 `define BMX_CTL_IN_FMT 2:0
 `define BMX_CTL_OUT_FMT 6:4
