@@ -8,9 +8,9 @@ module bmx_array #(
     input wire rst_n,
 
     // skewed operands
-    input wire [ROWS*8-1:0] arr_a_code,
-    input wire [COLS*8-1:0] arr_b_code,
-    input wire [ROWS*2-1:0] arr_a_fmt,
+    input wire [   ROWS*`BMX_CODE_W-1:0] arr_a_code,
+    input wire [   COLS*`BMX_CODE_W-1:0] arr_b_code,
+    input wire [ROWS*`BMX_GRP_FMT_W-1:0] arr_a_fmt,
     input wire [  ROWS-1:0] arr_a_last,
 
     // finished groups, one row unit each
@@ -21,8 +21,8 @@ module bmx_array #(
     output wire [            ROWS-1:0] row_ninf
 );
 
-  localparam CODE_W = 8;
-  localparam FMT_W = 2;
+  localparam CODE_W = `BMX_CODE_W;
+  localparam FMT_W = `BMX_GRP_FMT_W;
   localparam SUM_W = `BMX_GSUM_W;
   localparam LO_W = SUM_W / 2;
   localparam HI_W = SUM_W - LO_W;

@@ -11,22 +11,27 @@ module bmx_array_decode (
     output wire                        is_zero
 );
 
-  localparam [1:0] FMT_E4M3 = 2'd1;
-  localparam [1:0] FMT_E5M2 = 2'd2;
-  localparam [1:0] FMT_E2M1 = 2'd3;
+  localparam FMT_W = `BMX_GRP_FMT_W;
+  localparam EXP_W = 5;
+  localparam MAN_W = 3;
+  localparam SIG_W = MAN_W + 1;
+  localparam MAG_W = `BMX_MAG_W;
+  localparam [FMT_W-1:0] FMT_E4M3 = `BMX_GRP_E4M3;
+  localparam [FMT_W-1:0] FMT_E5M2 = `BMX_GRP_E5M2;
+  localparam [FMT_W-1:0] FMT_E2M1 = `BMX_GRP_MXFP4;
 
-  reg [4:0] exponent;
-  reg [2:0] mantissa;
-  reg       exponent_ones;
-  reg       nan_mantissa;
-  reg       is_float;
-  reg       has_inf;
+  reg [EXP_W-1:0] exponent;
+  reg [MAN_W-1:0] mantissa;
+  reg             exponent_ones;
+  reg             nan_mantissa;
+  reg             is_float;
+  reg             has_inf;
 
   // field split per format
   always @(*) begin
     sign          = 1'b0;
-    exponent      = 5'd0;
-    mantissa      = 3'd0;
+    exponent      = {EXP_W{1'b0}};
+    mantissa      = {MAN_W{1'b0}};
     exponent_ones = 1'b0;
     nan_mantissa  = 1'b0;
     is_float      = 1'b0;
@@ -65,26 +70,26 @@ module bmx_array_decode (
   wire special = exponent_ones && (has_inf || nan_mantissa);
   assign is_nan  = special && nan_mantissa;
   assign is_inf  = special && !nan_mantissa;
-  assign is_zero = is_float && (exponent == 5'd0) && (mantissa == 3'd0);
+  assign is_zero = is_float && (exponent == {EXP_W{1'b0}}) && (mantissa == {MAN_W{1'b0}});
 
   // significand and its position above the smallest subnormal
   // The two low position bits shift the significand here, and the rest leave as
   // a shift in nibbles, which keeps the shifter after the multiply short.
-  wire       hidden = |exponent;
-  wire [4:0] position = exponent - {4'd0, hidden};
-  reg  [3:0] significand;
+  wire             hidden = |exponent;
+  wire [EXP_W-1:0] position = exponent - {{(EXP_W - 1) {1'b0}}, hidden};
+  reg  [SIG_W-1:0] significand;
 
   always @(*) begin
     case (fmt)
       FMT_E4M3: significand = {hidden, mantissa};
       FMT_E5M2: significand = {1'b0, hidden, mantissa[1:0]};
       FMT_E2M1: significand = {2'd0, hidden, mantissa[0]};
-      default:  significand = 4'd0;
+      default:  significand = {SIG_W{1'b0}};
     endcase
   end
 
-  wire [6:0] kept = special ? 7'd0 : {3'd0, significand};
+  wire [MAG_W-1:0] kept = special ? {MAG_W{1'b0}} : {{(MAG_W - SIG_W) {1'b0}}, significand};
   assign magnitude = kept << position[1:0];
-  assign scale     = position[4:2];
+  assign scale     = position[EXP_W-1:2];
 
 endmodule

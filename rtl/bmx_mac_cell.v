@@ -28,19 +28,20 @@ module bmx_mac_cell (
   localparam SUM_W = `BMX_GSUM_W;
   localparam LO_W = SUM_W / 2;
   localparam HI_W = SUM_W - LO_W;
-  localparam CODE_W = 8;
-  localparam PROD_W = 16;
+  localparam CODE_W = `BMX_CODE_W;
+  localparam FMT_W = `BMX_GRP_FMT_W;
+  localparam PROD_W = 2 * CODE_W;
   localparam SHIFT_W = 4;
   localparam FRAC_W = 16;
   localparam FIELD_W = SUM_W + FRAC_W;
-  localparam [1:0] FMT_INT8 = 2'd0;
-  localparam [1:0] FMT_E4M3 = 2'd1;
-  localparam [1:0] FMT_E5M2 = 2'd2;
-  localparam [SHIFT_W-1:0] SHIFT_ALIGNED = 4'd4;
+  localparam [FMT_W-1:0] FMT_INT8 = `BMX_GRP_INT8;
+  localparam [FMT_W-1:0] FMT_E4M3 = `BMX_GRP_E4M3;
+  localparam [FMT_W-1:0] FMT_E5M2 = `BMX_GRP_E5M2;
+  localparam [SHIFT_W-1:0] SHIFT_ALIGNED = 4;
 
   // operand registers, passed on to the neighbours
   reg [CODE_W-1:0] a_code_reg;
-  reg [       1:0] a_fmt_reg;
+  reg [ FMT_W-1:0] a_fmt_reg;
   reg              a_last_reg;
   reg [CODE_W-1:0] b_code_reg;
 
@@ -66,18 +67,18 @@ module bmx_mac_cell (
   assign b_code_out = b_code_reg;
 
   // decode
-  wire       a_sign;
-  wire [6:0] a_magnitude;
-  wire [2:0] a_scale;
-  wire       a_nan;
-  wire       a_inf;
-  wire       a_zero;
-  wire       b_sign;
-  wire [6:0] b_magnitude;
-  wire [2:0] b_scale;
-  wire       b_nan;
-  wire       b_inf;
-  wire       b_zero;
+  wire                        a_sign;
+  wire [      `BMX_MAG_W-1:0] a_magnitude;
+  wire [`BMX_MAG_SHIFT_W-1:0] a_scale;
+  wire                        a_nan;
+  wire                        a_inf;
+  wire                        a_zero;
+  wire                        b_sign;
+  wire [      `BMX_MAG_W-1:0] b_magnitude;
+  wire [`BMX_MAG_SHIFT_W-1:0] b_scale;
+  wire                        b_nan;
+  wire                        b_inf;
+  wire                        b_zero;
 
   bmx_array_decode u_decode_a (
       .code     (a_code_reg),
