@@ -19,14 +19,14 @@ module bmx_racc #(
     input wire [            ROWS-1:0] row_ninf,
 
     // group control
-    input wire                      grp_valid,
-    input wire [    `BMX_JOB_W-1:0] grp_job,
-    input wire [   `BMX_SLOT_W-1:0] grp_slot,
-    input wire                      grp_first,
-    input wire                      grp_last,
-    input wire [`BMX_GRP_FMT_W-1:0] grp_fmt,
-    input wire [        ROWS*8-1:0] grp_ascale,
-    input wire [  `BMX_SCALE_W-1:0] grp_bscale,
+    input wire                         grp_valid,
+    input wire [       `BMX_JOB_W-1:0] grp_job,
+    input wire [      `BMX_SLOT_W-1:0] grp_slot,
+    input wire                         grp_first,
+    input wire                         grp_last,
+    input wire [   `BMX_GRP_FMT_W-1:0] grp_fmt,
+    input wire [ROWS*`BMX_SCALE_W-1:0] grp_ascale,
+    input wire [     `BMX_SCALE_W-1:0] grp_bscale,
 
     // drain
     input  wire                    dr_valid,
@@ -57,6 +57,9 @@ module bmx_racc #(
   localparam SLOT_W = `BMX_SLOT_W;
   localparam SLOTS = `BMX_SLOTS;
   localparam ACC_AW = `BMX_ACC_AW;
+  localparam FMT_W = `BMX_GRP_FMT_W;
+  localparam SCALE_W = `BMX_SCALE_W;
+  localparam PHASE_W = `BMX_PHASE_W;
   // a column scale is needed one cycle after its group sum
   localparam TK_CHAIN = LAT + ROWS;
   localparam BS_CHAIN = LAT + ROWS + 1;
@@ -67,22 +70,22 @@ module bmx_racc #(
   localparam SCALE_IDX_W = (SCALE_SETS > 2) ? $clog2(SCALE_SETS) : 1;
   localparam SCALE_DEPTH = 1 << SCALE_IDX_W;
 
-  localparam TK_W = JOB_W + SLOT_W + 1 + 1 + 2 + SCALE_IDX_W;
+  localparam TK_W = JOB_W + SLOT_W + 1 + 1 + FMT_W + SCALE_IDX_W;
 
   // frame counter, unit i runs i cycles behind
-  reg [2:0] frame_reg;
+  reg [PHASE_W-1:0] frame_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      frame_reg <= 3'd0;
+      frame_reg <= {PHASE_W{1'b0}};
     end else begin
-      frame_reg <= frame_reg + 3'd1;
+      frame_reg <= frame_reg + 1'b1;
     end
   end
 
   // A scale sets
-  reg [SCALE_IDX_W-1:0] scale_ptr_reg;
-  reg [     ROWS*8-1:0] scale_set_reg [0:SCALE_DEPTH-1];
+  reg [ SCALE_IDX_W-1:0] scale_ptr_reg;
+  reg [ROWS*SCALE_W-1:0] scale_set_reg [0:SCALE_DEPTH-1];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -105,14 +108,14 @@ module bmx_racc #(
     if (!rst_n) begin
       slot_fp_reg <= {SLOTS{1'b0}};
     end else if (grp_valid) begin
-      slot_fp_reg[grp_slot] <= (grp_fmt != 2'd0);
+      slot_fp_reg[grp_slot] <= (grp_fmt != `BMX_GRP_INT8);
     end
   end
 
   // group control and column scales travel down the rows one stage per row
   wire [TK_CHAIN-1:0] tk_valid_stage;
   wire [    TK_W-1:0] tk_data_stage  [0:TK_CHAIN-1];
-  wire [         7:0] bscale_stage   [0:BS_CHAIN-1];
+  wire [ SCALE_W-1:0] bscale_stage   [0:BS_CHAIN-1];
 
   assign tk_valid_stage[0] = grp_valid;
   assign tk_data_stage[0]  = {grp_job, grp_slot, grp_first, grp_last, grp_fmt, scale_ptr_reg};
@@ -141,7 +144,7 @@ module bmx_racc #(
     end
 
     for (stage = 1; stage < BS_CHAIN; stage = stage + 1) begin : g_bs_chain
-      reg [7:0] bscale_reg;
+      reg [SCALE_W-1:0] bscale_reg;
 
       always @(posedge clk) begin
         bscale_reg <= bscale_stage[stage-1];
@@ -165,7 +168,7 @@ module bmx_racc #(
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
       wire [       TK_W-1:0] tk = tk_data_stage[LAT+row];
       wire [SCALE_IDX_W-1:0] tk_scale_idx = tk[SCALE_IDX_W-1:0];
-      wire [            2:0] phase = frame_reg - row[2:0];
+      wire [    PHASE_W-1:0] phase = frame_reg - row[PHASE_W-1:0];
 
       bmx_row_acc u_unit (
           .clk             (clk),
@@ -175,11 +178,11 @@ module bmx_racc #(
           .frame_phase     (phase),
           .tk_valid        (tk_valid_stage[LAT+row]),
           .tk_job          (tk[TK_W-1-:JOB_W]),
-          .tk_slot         (tk[SCALE_IDX_W+4+:SLOT_W]),
-          .tk_first        (tk[SCALE_IDX_W+3]),
-          .tk_last         (tk[SCALE_IDX_W+2]),
-          .tk_fmt          (tk[SCALE_IDX_W+:2]),
-          .tk_ascale       (scale_set_reg[tk_scale_idx][8*row+:8]),
+          .tk_slot         (tk[SCALE_IDX_W+FMT_W+2+:SLOT_W]),
+          .tk_first        (tk[SCALE_IDX_W+FMT_W+1]),
+          .tk_last         (tk[SCALE_IDX_W+FMT_W]),
+          .tk_fmt          (tk[SCALE_IDX_W+:FMT_W]),
+          .tk_ascale       (scale_set_reg[tk_scale_idx][SCALE_W*row+:SCALE_W]),
           .row_sum         (row_sum[SUM_W*row+:SUM_W]),
           .row_nan         (row_nan[row]),
           .row_pinf        (row_pinf[row]),

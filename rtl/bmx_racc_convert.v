@@ -24,12 +24,15 @@ module bmx_racc_convert #(
   localparam SUM_W = `BMX_GSUM_W;
   localparam ACC_W = `BMX_ACC_W;
   localparam EXP_W = 11;
+  localparam EXP_FIELD_W = 8;
+  localparam FMT_W = `BMX_GRP_FMT_W;
+  localparam SCALE_W = `BMX_SCALE_W;
   localparam LZ_W = 7;
   localparam SIG_W = 24;
   localparam FRAC_W = 23;
-  localparam [1:0] FMT_INT8 = 2'd0;
-  localparam [1:0] FMT_E4M3 = 2'd1;
-  localparam [1:0] FMT_E5M2 = 2'd2;
+  localparam [FMT_W-1:0] FMT_INT8 = `BMX_GRP_INT8;
+  localparam [FMT_W-1:0] FMT_E4M3 = `BMX_GRP_E4M3;
+  localparam [FMT_W-1:0] FMT_E5M2 = `BMX_GRP_E5M2;
 
   // biased FP32 exponent of a leading one at bit 53 with both scales at
   // zero: 53 + lsb - 127, lsb being -18 (E4M3), -16 (E5M2) or -2 (MXFP4)
@@ -40,7 +43,7 @@ module bmx_racc_convert #(
   localparam [EXP_W-1:0] EXP_MAX = 11'd255;
   localparam SHIFT_W = 5;
   localparam [EXP_W-1:0] SUB_SHIFT_MAX = 11'd26;
-  localparam [7:0] EXP_ONES = 8'hFF;
+  localparam [EXP_FIELD_W-1:0] EXP_ONES = {EXP_FIELD_W{1'b1}};
 
   // stage 1: magnitude, exponent base and special values
   reg             s1_valid_reg;
@@ -63,16 +66,17 @@ module bmx_racc_convert #(
     endcase
   end
 
-  wire             in_inf = in_pinf || in_ninf;
-  wire             scale_nan = (in_ascale == `BMX_E8M0_NAN) || (in_bscale == `BMX_E8M0_NAN);
+  wire in_inf = in_pinf || in_ninf;
+  wire scale_nan = (in_ascale == `BMX_E8M0_NAN) || (in_bscale == `BMX_E8M0_NAN);
 
-  wire             s1_int_next = (in_fmt == FMT_INT8);
+  wire s1_int_next = (in_fmt == FMT_INT8);
   wire [ACC_W-1:0] s1_int_value_next = in_sum[ACC_W-1:0];
-  wire             s1_sign_next = in_inf ? in_ninf : in_sum[SUM_W-1];
+  wire s1_sign_next = in_inf ? in_ninf : in_sum[SUM_W-1];
   wire [SUM_W-1:0] s1_mag_next = in_sum[SUM_W-1] ? (~in_sum + 1'b1) : in_sum;
-  wire [EXP_W-1:0] s1_top_next = {3'd0, in_ascale} + {3'd0, in_bscale} + top_base;
-  wire             s1_nan_next = in_nan || (in_pinf && in_ninf) || scale_nan;
-  wire             s1_inf_next = in_inf;
+  wire [EXP_W-1:0] s1_top_next = {{(EXP_W - SCALE_W) {1'b0}}, in_ascale} +
+      {{(EXP_W - SCALE_W) {1'b0}}, in_bscale} + top_base;
+  wire s1_nan_next = in_nan || (in_pinf && in_ninf) || scale_nan;
+  wire s1_inf_next = in_inf;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -188,7 +192,7 @@ module bmx_racc_convert #(
   reg s4_int_reg;
   reg [ACC_W-1:0] s4_int_value_reg;
   reg s4_sign_reg;
-  reg [7:0] s4_exp_field_reg;
+  reg [EXP_FIELD_W-1:0] s4_exp_field_reg;
   reg [FRAC_W-1:0] s4_frac_reg;
   reg s4_guard_reg;
   reg s4_sticky_reg;
@@ -206,7 +210,8 @@ module bmx_racc_convert #(
   wire [SUM_W-1:0] lost_mask = ~({SUM_W{1'b1}} << right_shift);
   wire lost = |(s3_norm_reg & lost_mask);
 
-  wire [7:0] s4_exp_field_next = subnormal ? 8'd0 : s3_exp_reg[7:0];
+  wire [EXP_FIELD_W-1:0] s4_exp_field_next = subnormal ? {EXP_FIELD_W{1'b0}} :
+      s3_exp_reg[EXP_FIELD_W-1:0];
   wire [FRAC_W-1:0] s4_frac_next = shifted[SUM_W-2-:FRAC_W];
   wire s4_guard_next = shifted[SUM_W-1-SIG_W];
   wire s4_sticky_next = (|shifted[SUM_W-2-SIG_W:0]) || lost;

@@ -45,13 +45,14 @@ module bmx_racc_drain #(
   localparam SLOTS = `BMX_SLOTS;
   localparam DATA_W = `BMX_DATA_W;
   localparam ROW_W = `BMX_ROW_W;
-  localparam ROW_SPAN = 32;
+  localparam ROW_SPAN = 1 << ROW_W;
   localparam [ROW_W:0] ROW_LIMIT = ROWS;
   localparam PAIR_W = ROW_W - 1;
   localparam BN_W = `BMX_BLOCK_W;
   localparam MV_W = `BMX_VALID_W;
   localparam WORD_W = `BMX_ACC_AW;
-  localparam COUNT_W = 7;
+  localparam TILE_WORD_W = 2;
+  localparam COUNT_W = BN_W + TILE_WORD_W;
   localparam CMD_W = JOB_W + SLOT_W + BN_W + MV_W;
   localparam OUT_DEPTH = 4;
   localparam OUT_PTR_W = 2;
@@ -156,7 +157,7 @@ module bmx_racc_drain #(
 
   assign cmd_pop = cmd_valid && (!act_valid_reg || finish);
 
-  wire [COUNT_W-1:0] cmd_words = {cmd_bn, 2'b00};
+  wire [COUNT_W-1:0] cmd_words = {cmd_bn, {TILE_WORD_W{1'b0}}};
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -233,7 +234,7 @@ module bmx_racc_drain #(
   end
 
   always @(posedge clk) begin
-    drain_addr_reg <= {act_slot0_reg, 2'b00} + turn_word;
+    drain_addr_reg <= {act_slot0_reg, {TILE_WORD_W{1'b0}}} + turn_word;
   end
 
   assign drain_read = drain_read_reg;

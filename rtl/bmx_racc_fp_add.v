@@ -22,50 +22,55 @@ module bmx_racc_fp_add #(
   localparam SIG_W = 24;
   localparam EXT_W = SIG_W + 3;
   localparam SUM_W = EXT_W + 1;
-  localparam EXP_W = 9;
+  localparam EXP_FIELD_W = 8;
+  localparam EXP_W = EXP_FIELD_W + 1;
   localparam DIFF_W = 5;
   localparam LZ_W = 6;
-  localparam [7:0] EXP_ONES = 8'hFF;
-  localparam [EXP_W-1:0] EXP_MAX = 9'd255;
+  localparam [EXP_FIELD_W-1:0] EXP_ONES = {EXP_FIELD_W{1'b1}};
+  localparam [EXP_FIELD_W-1:0] EXP_ZERO = 0;
+  localparam [EXP_FIELD_W-1:0] EXP_SUBNORMAL = 1;
+  localparam [EXP_FIELD_W-1:0] EXP_LIMIT = 32;
+  localparam [EXP_W-1:0] EXP_MAX = 255;
+  localparam [EXP_W-1:0] DIFF_MAX = (1 << DIFF_W) - 1;
 
   // stage 1: classify, order by magnitude, exponent difference
-  reg               s1_valid_reg;
-  reg  [ TAG_W-1:0] s1_tag_reg;
-  reg               s1_int_reg;
-  reg  [ ACC_W-1:0] s1_int_sum_reg;
-  reg               s1_sign_reg;
-  reg               s1_zero_sign_reg;
-  reg               s1_subtract_reg;
-  reg  [       7:0] s1_exp_reg;
-  reg  [ SIG_W-1:0] s1_big_reg;
-  reg  [ SIG_W-1:0] s1_small_reg;
-  reg  [DIFF_W-1:0] s1_diff_reg;
-  reg               s1_nan_reg;
-  reg               s1_inf_reg;
-  reg               s1_inf_sign_reg;
+  reg s1_valid_reg;
+  reg [TAG_W-1:0] s1_tag_reg;
+  reg s1_int_reg;
+  reg [ACC_W-1:0] s1_int_sum_reg;
+  reg s1_sign_reg;
+  reg s1_zero_sign_reg;
+  reg s1_subtract_reg;
+  reg [EXP_FIELD_W-1:0] s1_exp_reg;
+  reg [SIG_W-1:0] s1_big_reg;
+  reg [SIG_W-1:0] s1_small_reg;
+  reg [DIFF_W-1:0] s1_diff_reg;
+  reg s1_nan_reg;
+  reg s1_inf_reg;
+  reg s1_inf_sign_reg;
 
-  wire [       7:0] a_exp = in_a[ACC_W-2-:8];
-  wire [       7:0] b_exp = in_b[ACC_W-2-:8];
-  wire              a_sign = in_a[ACC_W-1];
-  wire              b_sign = in_b[ACC_W-1];
-  wire              a_special = (a_exp == EXP_ONES);
-  wire              b_special = (b_exp == EXP_ONES);
-  wire              a_nan = a_special && (|in_a[FRAC_W-1:0]);
-  wire              b_nan = b_special && (|in_b[FRAC_W-1:0]);
-  wire              a_inf = a_special && !(|in_a[FRAC_W-1:0]);
-  wire              b_inf = b_special && !(|in_b[FRAC_W-1:0]);
+  wire [EXP_FIELD_W-1:0] a_exp = in_a[ACC_W-2-:EXP_FIELD_W];
+  wire [EXP_FIELD_W-1:0] b_exp = in_b[ACC_W-2-:EXP_FIELD_W];
+  wire a_sign = in_a[ACC_W-1];
+  wire b_sign = in_b[ACC_W-1];
+  wire a_special = (a_exp == EXP_ONES);
+  wire b_special = (b_exp == EXP_ONES);
+  wire a_nan = a_special && (|in_a[FRAC_W-1:0]);
+  wire b_nan = b_special && (|in_b[FRAC_W-1:0]);
+  wire a_inf = a_special && !(|in_a[FRAC_W-1:0]);
+  wire b_inf = b_special && !(|in_b[FRAC_W-1:0]);
 
   // subnormals take exponent 1 with no hidden bit
-  wire [       7:0] a_exp_eff = (a_exp == 8'd0) ? 8'd1 : a_exp;
-  wire [       7:0] b_exp_eff = (b_exp == 8'd0) ? 8'd1 : b_exp;
-  wire [ SIG_W-1:0] a_sig = {(a_exp != 8'd0), in_a[FRAC_W-1:0]};
-  wire [ SIG_W-1:0] b_sig = {(b_exp != 8'd0), in_b[FRAC_W-1:0]};
+  wire [EXP_FIELD_W-1:0] a_exp_eff = (a_exp == EXP_ZERO) ? EXP_SUBNORMAL : a_exp;
+  wire [EXP_FIELD_W-1:0] b_exp_eff = (b_exp == EXP_ZERO) ? EXP_SUBNORMAL : b_exp;
+  wire [SIG_W-1:0] a_sig = {(a_exp != EXP_ZERO), in_a[FRAC_W-1:0]};
+  wire [SIG_W-1:0] b_sig = {(b_exp != EXP_ZERO), in_b[FRAC_W-1:0]};
 
-  wire              a_larger = (in_a[ACC_W-2:0] >= in_b[ACC_W-2:0]);
-  wire [       8:0] a_minus_b = {1'b0, a_exp_eff} - {1'b0, b_exp_eff};
-  wire [       8:0] b_minus_a = {1'b0, b_exp_eff} - {1'b0, a_exp_eff};
-  wire [       8:0] exp_diff = a_larger ? a_minus_b : b_minus_a;
-  wire [DIFF_W-1:0] diff_clamped = (exp_diff > 9'd31) ? 5'd31 : exp_diff[DIFF_W-1:0];
+  wire a_larger = (in_a[ACC_W-2:0] >= in_b[ACC_W-2:0]);
+  wire [EXP_W-1:0] a_minus_b = {1'b0, a_exp_eff} - {1'b0, b_exp_eff};
+  wire [EXP_W-1:0] b_minus_a = {1'b0, b_exp_eff} - {1'b0, a_exp_eff};
+  wire [EXP_W-1:0] exp_diff = a_larger ? a_minus_b : b_minus_a;
+  wire [DIFF_W-1:0] diff_clamped = (exp_diff > DIFF_MAX) ? DIFF_MAX[DIFF_W-1:0] : exp_diff[DIFF_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -92,23 +97,23 @@ module bmx_racc_fp_add #(
   end
 
   // stage 2: align the smaller operand, keeping guard, round and sticky
-  reg                 s2_valid_reg;
-  reg  [   TAG_W-1:0] s2_tag_reg;
-  reg                 s2_int_reg;
-  reg  [   ACC_W-1:0] s2_int_sum_reg;
-  reg                 s2_sign_reg;
-  reg                 s2_zero_sign_reg;
-  reg                 s2_subtract_reg;
-  reg  [         7:0] s2_exp_reg;
-  reg  [   EXT_W-1:0] s2_big_reg;
-  reg  [   EXT_W-1:0] s2_small_reg;
-  reg                 s2_nan_reg;
-  reg                 s2_inf_reg;
-  reg                 s2_inf_sign_reg;
+  reg                    s2_valid_reg;
+  reg  [      TAG_W-1:0] s2_tag_reg;
+  reg                    s2_int_reg;
+  reg  [      ACC_W-1:0] s2_int_sum_reg;
+  reg                    s2_sign_reg;
+  reg                    s2_zero_sign_reg;
+  reg                    s2_subtract_reg;
+  reg  [EXP_FIELD_W-1:0] s2_exp_reg;
+  reg  [      EXT_W-1:0] s2_big_reg;
+  reg  [      EXT_W-1:0] s2_small_reg;
+  reg                    s2_nan_reg;
+  reg                    s2_inf_reg;
+  reg                    s2_inf_sign_reg;
 
-  wire [EXT_W+31-1:0] small_wide = {s1_small_reg, 3'b000, 31'd0} >> s1_diff_reg;
-  wire                small_sticky = |small_wide[30:0];
-  wire [   EXT_W-1:0] small_aligned = {small_wide[EXT_W+30:32], small_wide[31] | small_sticky};
+  wire [   EXT_W+31-1:0] small_wide = {s1_small_reg, 3'b000, 31'd0} >> s1_diff_reg;
+  wire                   small_sticky = |small_wide[30:0];
+  wire [      EXT_W-1:0] small_aligned = {small_wide[EXT_W+30:32], small_wide[31] | small_sticky};
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -134,17 +139,17 @@ module bmx_racc_fp_add #(
   end
 
   // stage 3: add or subtract magnitudes, never negative
-  reg              s3_valid_reg;
-  reg  [TAG_W-1:0] s3_tag_reg;
-  reg              s3_int_reg;
-  reg  [ACC_W-1:0] s3_int_sum_reg;
-  reg              s3_sign_reg;
-  reg              s3_zero_sign_reg;
-  reg  [      7:0] s3_exp_reg;
-  reg  [SUM_W-1:0] s3_sum_reg;
-  reg              s3_nan_reg;
-  reg              s3_inf_reg;
-  reg              s3_inf_sign_reg;
+  reg s3_valid_reg;
+  reg [TAG_W-1:0] s3_tag_reg;
+  reg s3_int_reg;
+  reg [ACC_W-1:0] s3_int_sum_reg;
+  reg s3_sign_reg;
+  reg s3_zero_sign_reg;
+  reg [EXP_FIELD_W-1:0] s3_exp_reg;
+  reg [SUM_W-1:0] s3_sum_reg;
+  reg s3_nan_reg;
+  reg s3_inf_reg;
+  reg s3_inf_sign_reg;
 
   wire [SUM_W-1:0] big_ext = {1'b0, s2_big_reg};
   wire [SUM_W-1:0] small_ext = {1'b0, s2_small_reg};
@@ -203,7 +208,7 @@ module bmx_racc_fp_add #(
   wire             carry = s3_sum_reg[SUM_W-1];
   wire             sum_zero = low_zero && !carry;
   wire [ LZ_W-1:0] shift_limit = s3_exp_reg[LZ_W-1:0] - 1'b1;
-  wire             limit_small = (s3_exp_reg < 8'd32);
+  wire             limit_small = (s3_exp_reg < EXP_LIMIT);
   wire             use_limit = limit_small && (lz > shift_limit);
   wire [ LZ_W-1:0] left_shift = use_limit ? shift_limit : lz;
   wire [EXP_W-1:0] exp_up = {1'b0, s3_exp_reg} + 1'b1;
@@ -274,26 +279,26 @@ module bmx_racc_fp_add #(
   end
 
   // stage 6: round bit and packed fields
-  reg              s6_valid_reg;
-  reg  [TAG_W-1:0] s6_tag_reg;
-  reg              s6_int_reg;
-  reg  [ACC_W-1:0] s6_int_sum_reg;
-  reg              s6_sign_reg;
-  reg              s6_zero_sign_reg;
-  reg  [ACC_W-2:0] s6_packed_reg;
-  reg              s6_round_reg;
-  reg              s6_overflow_reg;
-  reg              s6_zero_reg;
-  reg              s6_nan_reg;
-  reg              s6_inf_reg;
-  reg              s6_inf_sign_reg;
+  reg                    s6_valid_reg;
+  reg  [      TAG_W-1:0] s6_tag_reg;
+  reg                    s6_int_reg;
+  reg  [      ACC_W-1:0] s6_int_sum_reg;
+  reg                    s6_sign_reg;
+  reg                    s6_zero_sign_reg;
+  reg  [      ACC_W-2:0] s6_packed_reg;
+  reg                    s6_round_reg;
+  reg                    s6_overflow_reg;
+  reg                    s6_zero_reg;
+  reg                    s6_nan_reg;
+  reg                    s6_inf_reg;
+  reg                    s6_inf_sign_reg;
 
   // a result without the hidden bit is subnormal and takes exponent field 0
-  wire             hidden = s5_norm_reg[EXT_W-1];
-  wire [      7:0] exp_field = hidden ? s5_exp_reg[7:0] : 8'd0;
-  wire             guard = s5_norm_reg[2];
-  wire             sticky = s5_norm_reg[1] || s5_norm_reg[0];
-  wire             lsb = s5_norm_reg[3];
+  wire                   hidden = s5_norm_reg[EXT_W-1];
+  wire [EXP_FIELD_W-1:0] exp_field = hidden ? s5_exp_reg[EXP_FIELD_W-1:0] : EXP_ZERO;
+  wire                   guard = s5_norm_reg[2];
+  wire                   sticky = s5_norm_reg[1] || s5_norm_reg[0];
+  wire                   lsb = s5_norm_reg[3];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin

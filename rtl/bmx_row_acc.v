@@ -40,14 +40,17 @@ module bmx_row_acc (
   localparam SLOT_W = `BMX_SLOT_W;
   localparam SLOTS = `BMX_SLOTS;
   localparam ACC_AW = `BMX_ACC_AW;
-  localparam COL_W = 5;
+  localparam COL_W = `BMX_COL_W;
   localparam LANE_W = 3;
+  localparam WORD_W = COL_W - LANE_W;
   localparam LANES = DATA_W / ACC_W;
-  localparam DELAY_W = 3;
+  localparam DELAY_W = `BMX_PHASE_W;
+  localparam FMT_W = `BMX_GRP_FMT_W;
+  localparam SCALE_W = `BMX_SCALE_W;
   localparam ALIGN_TAPS = 7;
-  localparam [COL_W-1:0] LAST_COL = 5'd31;
-  localparam [1:0] FMT_INT8 = 2'd0;
-  localparam [1:0] LAST_WORD = 2'd3;
+  localparam [COL_W-1:0] LAST_COL = {COL_W{1'b1}};
+  localparam [FMT_W-1:0] FMT_INT8 = `BMX_GRP_INT8;
+  localparam [WORD_W-1:0] LAST_WORD = {WORD_W{1'b1}};
   localparam [ACC_W-1:0] FP32_NEG_ZERO = 32'h8000_0000;
 
   // column tag through the converter
@@ -70,8 +73,8 @@ module bmx_row_acc (
   reg [SLOT_W-1:0] grp_slot_reg;
   reg grp_first_reg;
   reg grp_last_reg;
-  reg [`BMX_GRP_FMT_W-1:0] grp_fmt_reg;
-  reg [7:0] grp_ascale_reg;
+  reg [FMT_W-1:0] grp_fmt_reg;
+  reg [SCALE_W-1:0] grp_ascale_reg;
   reg [DELAY_W-1:0] grp_delay_reg;
 
   // the delay brings column 0 to the aligned stage in frame phase 6
@@ -85,8 +88,8 @@ module bmx_row_acc (
   wire [SLOT_W-1:0] cap_slot = tk_valid ? tk_slot : grp_slot_reg;
   wire cap_first = tk_valid ? tk_first : grp_first_reg;
   wire cap_last = tk_valid ? tk_last : grp_last_reg;
-  wire [1:0] cap_fmt = tk_valid ? tk_fmt : grp_fmt_reg;
-  wire [7:0] cap_ascale = tk_valid ? tk_ascale : grp_ascale_reg;
+  wire [FMT_W-1:0] cap_fmt = tk_valid ? tk_fmt : grp_fmt_reg;
+  wire [SCALE_W-1:0] cap_ascale = tk_valid ? tk_ascale : grp_ascale_reg;
   wire [DELAY_W-1:0] cap_delay = tk_valid ? tk_delay : grp_delay_reg;
   wire [CONV_TAG_W-1:0] cap_tag = {
     cap_delay, (cap_fmt == FMT_INT8), cap_job, cap_last, cap_first, cap_slot, capture_col
@@ -116,14 +119,14 @@ module bmx_row_acc (
   end
 
   // input registers
-  reg                      in_valid_reg;
-  reg [    CONV_TAG_W-1:0] in_tag_reg;
-  reg [`BMX_GRP_FMT_W-1:0] in_fmt_reg;
-  reg [         SUM_W-1:0] in_sum_reg;
-  reg                      in_nan_reg;
-  reg                      in_pinf_reg;
-  reg                      in_ninf_reg;
-  reg [  `BMX_SCALE_W-1:0] in_ascale_reg;
+  reg                  in_valid_reg;
+  reg [CONV_TAG_W-1:0] in_tag_reg;
+  reg [     FMT_W-1:0] in_fmt_reg;
+  reg [     SUM_W-1:0] in_sum_reg;
+  reg                  in_nan_reg;
+  reg                  in_pinf_reg;
+  reg                  in_ninf_reg;
+  reg [   SCALE_W-1:0] in_ascale_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -234,7 +237,7 @@ module bmx_row_acc (
 
   // accumulator read in frame phase 6, ahead of lane 0
   wire [LANE_W-1:0] al_lane = al_tag_reg[TAG_COL+:LANE_W];
-  wire [1:0] al_word = al_tag_reg[TAG_COL+LANE_W+:2];
+  wire [WORD_W-1:0] al_word = al_tag_reg[TAG_COL+LANE_W+:WORD_W];
   wire [SLOT_W-1:0] al_slot = al_tag_reg[TAG_SLOT+:SLOT_W];
   wire rmw_read = al_valid_reg && (al_lane == {LANE_W{1'b0}}) && !al_tag_reg[TAG_FIRST];
   wire [ACC_AW-1:0] rmw_read_addr = {al_slot, al_word};
@@ -333,7 +336,7 @@ module bmx_row_acc (
 
   // collect eight lanes, write in frame phase 0
   wire [LANE_W-1:0] sum_lane = sum_tag[TAG_COL+:LANE_W];
-  wire [       1:0] sum_word = sum_tag[TAG_COL+LANE_W+:2];
+  wire [WORD_W-1:0] sum_word = sum_tag[TAG_COL+LANE_W+:WORD_W];
   wire              sum_complete = sum_valid && (sum_lane == {LANE_W{1'b1}});
 
   reg  [DATA_W-1:0] collect_reg;

@@ -85,6 +85,7 @@
 `define BMX_GROUPS_W 4
 `define BMX_VALID_W 6
 `define BMX_ROW_W 5
+`define BMX_COL_W 5
 `define BMX_STEP_W 5
 `define BMX_PITCH_W 5
 `define BMX_ISSUE_W 11
