@@ -1,9 +1,9 @@
--- Sequencer ownership pipeline, one clock cycle per step of the clock rule.
+-- Sequencer ownership pipeline, one clock cycle per firing of the clock rule.
 -- The job tags, half, slot and drain tables, the load and compute walkers and
 -- the error and abort sequence follow the sequencer's own registers. The units
 -- around it (address generator, AXI, scratchpad, row accumulators, epilogue,
 -- host) are reduced to their handshakes and completions, chosen freely every
--- cycle by the rule's parameters.
+-- cycle by the parameters of two rules.
 --
 -- What the model leaves out:
 -- Two tags instead of four and two jobs. Each job is one block of one tile
@@ -12,9 +12,9 @@
 -- of several tiles, rows or blocks and the fence are not exercised (the
 -- functions below still describe them). No MXFP4 scale kinds and no edge
 -- tiles. Each load kind is one read burst.
--- Progress is checked as freedom from deadlock: the verifier flags a state
--- whose every successor is itself, and the ring restarts once every job has
--- its record, so only a stuck pipeline stutters.
+-- Progress is checked as a liveness property: from every state the ring can
+-- still reach the point where every job has its record and the engine is
+-- quiet, where it restarts.
 -- At most one load-side completion (rdone, ld_issued or the two together for
 -- one kind), one half_free and one drain-side completion (dr_done, st_done or
 -- a write response) happen in a cycle. One error flag marks every error
@@ -176,10 +176,13 @@ type
     ndone: seqx_t;
     host_halt: boolean;
     rq: array [0..1] of boolean;
-    rq_seq: array [0..1] of seq_t;
     rq_n: 0..2;
     recs_back: seqx_t;
     errs: 0..ERRS;
+    -- drain-side and host inputs of the next clock
+    latched: boolean;
+    in_de: 0..9;
+    in_hp: 0..5;
   end;
 
 var
@@ -211,49 +214,6 @@ begin
   if s.half[h].state != H_LOADING then return false; end;
   for k: kind_t do
     if !s.half[h].issued[k] | s.half[h].rdone[k] != 1 then return false; end;
-  end;
-  return true;
-end;
-
--- the environment's choices that mean something in this state
-function env_ok(rdy: 0..15; le: 0..16; de: 0..9; hp: 0..5): boolean;
-var h: half_t; k: kind_t;
-begin
-  if (rdy / 1) % 2 = 1 & !s.ld.valid then return false; end;
-  if (rdy / 2) % 2 = 1 & !s.cmp.valid then return false; end;
-  if (rdy / 4) % 2 = 1 & !(s.pend_n > 0) then return false; end;
-  if (rdy / 8) % 2 = 1 & !(s.pend_n > 0) then return false; end;
-  if le != 0 then
-    h := ((le - 1) % 4) / 2;
-    k := (le - 1) % 2;
-    if le <= 8 | le > 12 then
-      if !s.rd_pend[h][k] then return false; end;
-    end;
-    if le > 8 then
-      if !s.iss_pend[h][k] then return false; end;
-    end;
-    if le > 4 & le <= 8 & s.errs = 0 then return false; end;
-  end;
-  if de = 1 & s.busy_n = 0 then return false; end;
-  if de = 2 | de = 3 then
-    if s.st_fly[de - 2] = 0 then return false; end;
-  end;
-  if de >= 4 & de <= 7 then
-    if s.wr_out[de % 2] = 0 then return false; end;
-    if de >= 6 & s.errs = 0 then return false; end;
-  end;
-  if de >= 8 then
-    if !s.rel_pend[de - 8] then return false; end;
-  end;
-  if hp = 1 | hp = 4 then
-    if !s.done_valid then return false; end;
-  end;
-  if hp >= 2 & hp <= 4 then
-    if s.rq_n = 0 then return false; end;
-  end;
-  if hp = 3 & s.errs = 0 then return false; end;
-  if hp = 5 then
-    if s.fed = NJOBS | s.host_halt then return false; end;
   end;
   return true;
 end;
@@ -379,6 +339,9 @@ begin
   s.rq_n := 0;
   s.recs_back := 0;
   s.errs := ERRS;
+  s.latched := false;
+  undefine s.in_de;
+  undefine s.in_hp;
 end;
 
 startstate
@@ -392,11 +355,43 @@ end;
 -- response for a tag, 6-7 the same with an error, 8-9 half_free for a half.
 -- hp: 1 done_ready, 2 record OKAY, 3 record error, 4 done_ready and record
 -- OKAY, 5 the next job offered.
-ruleset rdy: 0..15; le: 0..16; de: 0..9; hp: 0..5 do
+-- The inputs of one cycle are chosen by two rules, because one rule over all
+-- four parameters would test 16,320 guards in every state. The first latches
+-- de and hp, and the clock rule picks rdy and le and consumes the latch. A
+-- choice that means nothing in the state is not enabled.
+ruleset de: 0..9; hp: 0..5 do
+rule "drain and host inputs"
+  !s.latched
+  & (de != 1 | s.busy_n > 0)
+  & (de < 2 | de > 3 | s.st_fly[de - 2] > 0)
+  & (de < 4 | de > 7 | s.wr_out[de % 2] > 0)
+  & (de < 6 | de > 7 | s.errs > 0)
+  & (de < 8 | s.rel_pend[de - 8])
+  & ((hp != 1 & hp != 4) | s.done_valid)
+  & (hp < 2 | hp > 4 | s.rq_n > 0)
+  & (hp != 3 | s.errs > 0)
+  & (hp != 5 | (s.fed < NJOBS & !s.host_halt))
+==>
+begin
+  s.latched := true;
+  s.in_de := de;
+  s.in_hp := hp;
+end;
+end;
+
+ruleset rdy: 0..15; le: 0..16 do
 rule "clock"
-  env_ok(rdy, le, de, hp)
+  s.latched
+  & (rdy % 2 = 0 | s.ld.valid)
+  & (rdy / 2 % 2 = 0 | s.cmp.valid)
+  & (rdy < 4 | s.pend_n > 0)
+  & (le = 0 | (le > 8 & le <= 12) | s.rd_pend[(le - 1) % 4 / 2][(le - 1) % 2])
+  & (le <= 8 | s.iss_pend[(le - 1) % 4 / 2][(le - 1) % 2])
+  & (le <= 4 | le > 8 | s.errs > 0)
 ==>
 var
+  de: 0..9;
+  hp: 0..5;
   n: sys_r;
   ld_ready, cmp_ready, dr_ready, st_ready, done_ready: boolean;
   rd_valid, iss_valid: boolean;
@@ -431,6 +426,8 @@ begin
   n := s;
 
   -- inputs
+  de := s.in_de;
+  hp := s.in_hp;
   ld_ready := (rdy / 1) % 2 = 1;
   cmp_ready := (rdy / 2) % 2 = 1;
   dr_ready := (rdy / 4) % 2 = 1;
@@ -935,7 +932,6 @@ begin
     end;
     n.ndone := s.ndone + 1;
     n.rq[s.rq_n] := !s.done_err;
-    n.rq_seq[s.rq_n] := s.done_seq;
     n.rq_n := s.rq_n + 1;
     if s.done_err then
       n.host_halt := true;
@@ -954,13 +950,10 @@ begin
     end;
     if n.rq_n = 2 then
       n.rq[0] := n.rq[1];
-      n.rq_seq[0] := n.rq_seq[1];
     else
       undefine n.rq[0];
-      undefine n.rq_seq[0];
     end;
     undefine n.rq[1];
-    undefine n.rq_seq[1];
     n.rq_n := n.rq_n - 1;
   end;
   -- after an abort the host restarts at the ring head once the engine is idle
@@ -1041,26 +1034,37 @@ begin
   if n.pend_n = 0 then
     n.committed := false;
   end;
+  n.latched := false;
+  undefine n.in_de;
+  undefine n.in_hp;
 
   s := n;
 end;
 end;
 
--- the ring restarts once every job has its record and the engine is quiet,
--- so that only a stuck pipeline has no way out
-rule "ring restarts"
-  s.ndone = NJOBS & s.rq_n = 0 & !s.host_halt & s.mode = RUN & s.count = 0 & !s.done_valid
-  & !s.fail_valid & !s.abort_reg & !s.ld.valid & !s.cmp.valid & s.pend_n = 0 & s.busy_n = 0
+-- the ring restarts once every job has its record and the engine is quiet
+function ring_finished(): boolean;
+begin
+  return !s.latched & s.ndone = NJOBS & s.rq_n = 0 & !s.host_halt & s.mode = RUN & s.count = 0
+  & !s.done_valid & !s.fail_valid & !s.abort_reg & !s.ld.valid & !s.cmp.valid & s.pend_n = 0 & s.busy_n = 0
   & !s.shape[0].valid & !s.shape[1].valid & !s.shape[2].valid
   & forall h: half_t do
       s.half[h].state = H_FREE & !s.rel_pend[h]
       & forall k: kind_t do !s.iss_pend[h][k] & !s.rd_pend[h][k] end
     end
-  & forall t: tag_t do s.st_fly[t] = 0 & s.wr_out[t] = 0 end
+  & forall t: tag_t do s.st_fly[t] = 0 & s.wr_out[t] = 0 end;
+end;
+
+rule "ring restarts"
+  ring_finished()
 ==>
 begin
   restart();
 end;
+
+-- a stuck or livelocked pipeline can never finish the ring
+liveness "the ring can always finish"
+  ring_finished();
 
 invariant "records owed never exceed one"
   s.records <= 1;
