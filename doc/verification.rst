@@ -32,8 +32,8 @@ unit's proof takes drain reads in odd frame phases as given, which the drain's
 own task checks. Every assumption sits in the wrapper under a comment.
 
 The progress property is ``a_read_progress`` of the AXI master. Progress of
-whole jobs is checked by the deadlock check of the pipeline model (see Model
-checking), not by a proof.
+whole jobs is checked by the liveness property of the pipeline model (see
+Model checking), not by a proof.
 
 .. list-table::
    :header-rows: 1
@@ -274,12 +274,13 @@ Model checking
 
 Two Murphi models check the ownership and ordering rules of the engine. They
 are run by ``make model`` outside CI with rumur, whose C output is compiled with
-``-O2 -mcx16``. A run fails on any assertion, invariant, liveness or deadlock
-error, on a cover statement that is never reached, or past five minutes. The
-message-level model counts a state with no enabled rule as a deadlock. The
-pipeline model's clock rule is always enabled, so it counts a state whose every
-successor is itself (rumur's stuttering mode), and a rule restarts the ring
-once every job has its record, so that only a stuck pipeline stutters.
+``-O2 -mcx16``. The verifier runs on one thread with unpacked states. A run
+fails on any assertion, invariant, liveness or deadlock error, on a cover
+statement that is never reached, or past five minutes. Both models count a
+state with no enabled rule as a deadlock. The pipeline model always has an
+enabled rule, so its progress is checked by a liveness property instead: from
+every reachable state, a state must be reachable in which every job has its
+record and the engine is quiet. There the ring restarts.
 
 The message-level model (``model/bmx_order.m``) treats every unit as one step
 per message. It has three jobs of two K panels and two tiles, two halves and
@@ -289,12 +290,22 @@ a buffer after an error, that C is written at most once per job across a halt
 and resume, and that the ring always finishes. It explores 2,886 states in
 under a second.
 
+The message-level model has no cycles, registers or stalls, so it says nothing
+about the sequencer's pipeline. Every job's store waits for the previous
+record, whether or not the job has C input, and there is no fence. Each half
+takes two read bursts, MX scales and column vectors are not read, and
+descriptors are handed over without prefetch. The ring holds three jobs and
+does not wrap. One error is injected per run, and error codes are not
+checked.
+
 The pipeline model (``model/bmx_seq_pipe.m``) follows the sequencer cycle by
-cycle. One clock rule computes every register of the next cycle from the
-current one, and its parameters choose every input of that cycle: the ld, cmp,
-dr, st and done ready signals, a read completion, an ld_issued, or both for one
-kind, half_free, dr_done, st_done, a write response, the response to a
-completion record, and the next job. It holds the job tags, records, fail and
+cycle. A clock rule computes every register of the next cycle from the current
+one. The inputs of that cycle are chosen by two rules. The first latches
+half_free, dr_done, st_done, a write response, done_ready, the response to a
+completion record and the next job. The clock rule itself chooses the ld, cmp,
+dr and st ready signals and a read completion, an ld_issued, or both for one
+kind. A single rule over all these choices would test 16,320 guards in every
+state, which took most of the run time. It holds the job tags, records, fail and
 abort registers, the half table with its load accounting, the load and compute
 walkers, the slot table, and the pending and busy drain queues. Only the stalls
 and bypasses of the sequencer's design are modelled.
@@ -338,9 +349,9 @@ The pipeline model checks:
        after the record of the previous job has come back. At most one good
        record is owed.
    * - Progress
-     - No reachable state is stuck: from every state the pipeline can move
-       on, and every run reaches the point where the ring restarts (a cover
-       statement).
+     - From every reachable state the ring can still finish, with every job
+       recorded and the engine quiet (a liveness property). The ring restart
+       is also a cover statement.
 
 The pipeline model leaves out the MXFP4 scale kinds, edge tiles, jobs of more
 than one tile, row or block, the fence, read bursts of more than one
@@ -353,23 +364,32 @@ formal task ``bmx_seq_clean`` finds. The model comment lists the details.
 With the second job unfenced and both jobs at the earlier shapes (a block of
 two tiles in two rows, then two blocks of one tile), the model did not finish
 within ten minutes, and neither did either shape alone with the other job cut
-to one tile (all on the shared machine at a load average near 30). It was cut to one tile per job. At that size it explores 41,811
-states with no error and no deadlock, and reaches every cover statement,
-including the C gate holding the second job and the ring restart. That run
-took 487 seconds on the shared machine at a load average of 28 (326 seconds of
-CPU time on eight threads), so ``make model`` stopped it at its five-minute
-limit when it was run at a load average of 30, and the target failed there.
-Jobs of several tiles, rows and blocks remain in the message-level model,
-which has two tiles per job, and the fence in the formal proof of the
-sequencer (``a_fence``) and the top-level tests.
+to one tile (all on the shared machine at a load average near 30). It was cut
+to one tile per job. Jobs of several tiles, rows and blocks remain in the
+message-level model, which has two tiles per job, and the fence in the formal
+proof of the sequencer (``a_fence``) and the top-level tests.
+
+At one tile per job the model has 41,811 cycle states. With all inputs chosen
+by the clock rule, it took 487 seconds at a load average of 28, past the
+five-minute limit. Its idle fields were already undefined, apart from the
+sequence numbers of the record queue, which were never read and were removed.
+The tags and halves are ordered, so symmetry does not apply. Nearly all of the time went to
+testing the guard for every combination of inputs, which is why the inputs
+were split over two rules rather than behaviour dropped. The split model has
+the same 41,811 cycle states (counted by a cover statement on a copy) and
+85,510 states with latched inputs, 127,321 in all. ``make model`` took 113
+seconds, including the C compile, at a load average of 15 to 19. The pipeline
+model ran for 66 seconds, most of them in the liveness proof. It finds no
+error, no deadlock and no liveness failure, and reaches every cover statement,
+including the C gate holding the second job and the ring restart.
 
 A copy of the model without the C gate (the drain head no longer waits for
-the previous record) is now caught: it stops on "stores start before the
-previous record came back" after 18,359 states. Earlier copies with a planted
-fault were stopped by the matching check for a first panel built without a
-free slot and for a load started on a half that is still being read. The
-unfenced second job gave no counterexample, so no new directed test came from
-the model.
+the previous record) stops on "stores start before the previous record came
+back" after 124,850 states. A copy whose host offers no job after an error
+fails the liveness property. Earlier copies with a planted fault were stopped
+by the matching check for a first panel built without a free slot and for a
+load started on a half that is still being read. The unfenced second job gave
+no counterexample, so no new directed test came from the model.
 
 Its first runs found three gaps in the environment
 rules that the sequencer relies on: a store completes only after the drain of
