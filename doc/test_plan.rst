@@ -342,12 +342,6 @@ memory model from the AR, AW, R and B handshakes.
        format column vectors and C inputs that give signed zeros, rounding
        ties of every output format, saturation, overflow to infinity, NaN
        and infinite inputs and subnormal values, with and without ReLU
-   * - ``job_file``
-     - Replays the jobs, memory latencies and read errors written one a
-       line in the file given with ``+JOB_FILE``, in doorbells as the file
-       marks them, so that a failing case can be kept in a few lines. The
-       regression runs the case files ``c_input_then_load.jobs`` and
-       ``vector_two_blocks.jobs`` with it.
 
 Cover points
 ------------
@@ -511,6 +505,15 @@ share a 32-byte beat.
        miss: SLVERR on a descriptor, a column scale and a C input read,
        E5M2 to E4M3 and INT32 output, both operands transposed, and a
        transposed A with a longer even stride
+   * - ``case_c_input_then_load``
+     - Two INT8 jobs to INT32 in one doorbell, 48 × 40 × 100 with C input and
+       then 48 × 40 × 196 without, so that the loads of the second job start
+       while the C input of the first is read. It once stopped on the request
+       hold check of the address generators.
+   * - ``case_vector_two_blocks``
+     - One INT8 job to INT32, 128 × 256 × 32 with column scale, which takes
+       two blocks. It once stopped on the vector check of the address
+       generators.
 
 Two assertions of the bound checkers stopped most seeds of the random tests
 at first. The request hold check found a design fault (the address
@@ -538,16 +541,18 @@ its log. A case file holds these lines (``#`` starts a comment):
      - Read latency and jitter, write response latency and jitter, stall
        percentages of AR, R, AW, W and B, reorder, interleave
    * - ``round``
-     - Starts the jobs of one doorbell
+     - Starts the jobs of one doorbell, which must hold at least one job
    * - ``job``
      - M, N, K, input and output format, transpose A and B, ReLU, C input,
-       column scale, bias, fence, the A, B and C strides in bytes, the
-       offsets of the A, B and C bases in their 4 KiB pages, and the value
-       mix (0 plain, 1 special, 2 large, 3 small)
+       column scale, bias, fence, the A, B and C strides in bytes (never
+       zero), the offsets of the A, B and C bases in their 4 KiB pages (-1
+       places the base at a free beat boundary), and the value mix (0 plain,
+       1 special, 2 large, 3 small)
    * - ``error``
      - Access kind (0 descriptor, 1 operand, 2 MX scale, 3 column scale or
        bias, 4 C input, 5 C write, 6 completion record) and response (2
-       SLVERR, 3 DECERR) for one byte of the job above
+       SLVERR, 3 DECERR) for one byte of the job above, at most one in a
+       round
 
 To narrow a failure by hand, the binary takes ``+INPUTS=`` and
 ``+OUTPUTS=`` (format masks), ``+TRANSPOSE=`` (bit 0 A, bit 1 B),

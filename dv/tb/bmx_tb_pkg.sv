@@ -81,7 +81,6 @@ package bmx_tb_pkg;
   `include "test_formats.svh"
   `include "test_k_split.svh"
   `include "test_epilogue_values.svh"
-  `include "test_job_file.svh"
   `include "test_constrained.svh"
   `include "test_select.svh"
 

@@ -266,7 +266,7 @@ class test_constrained extends test_base;
   //   job M N K IN OUT TA TB RELU CIN CS BIAS FENCE SA SB SC OA OB OC VALUES
   //   error PHASE RESP (on the job above)
   // SA, SB and SC are strides in bytes, OA, OB and OC the offsets of the
-  // bases in their 4 KiB pages
+  // bases in their 4 KiB pages (-1 leaves the base to the builder)
   function void read_case();
     int file;
     string line;
@@ -287,23 +287,11 @@ class test_constrained extends test_base;
       if ($sscanf(line, "%s", keyword) != 1 || keyword[0] == "#") continue;
       case (keyword)
         "profile": begin
-          int values[11];
-          if ($sscanf(
-                  line,
-                  "profile %d %d %d %d %d %d %d %d %d %d %d",
-                  values[0],
-                  values[1],
-                  values[2],
-                  values[3],
-                  values[4],
-                  values[5],
-                  values[6],
-                  values[7],
-                  values[8],
-                  values[9],
-                  values[10]
-              ) != 11)
+          int values[$];
+          if (!scan_numbers(line, 11, values)) begin
             tb_error($sformatf("bad profile line in %s: %s", case_file, line));
+            continue;
+          end
           profile.read_latency = values[0];
           profile.read_jitter = values[1];
           profile.write_latency = values[2];
@@ -317,63 +305,80 @@ class test_constrained extends test_base;
           profile.interleave = values[10][0];
         end
         "round": begin
-          if (in_round) begin
-            case_jobs.push_back(round_jobs);
-            case_errors.push_back(round_error);
-          end
+          if (in_round) push_round(round_jobs, round_error);
           round_jobs.delete();
           round_error.index = -1;
           in_round = 1;
         end
-        "job":   round_jobs.push_back(case_job(line));
+        "job": begin
+          job j;
+          if (!in_round) tb_error($sformatf("job before the first round in %s", case_file));
+          j = case_job(line);
+          if (j != null) round_jobs.push_back(j);
+        end
         "error": begin
-          int phase;
-          int resp;
-          if (round_jobs.size() == 0 || $sscanf(line, "error %d %d", phase, resp) != 2)
+          int values[$];
+          bit good;
+
+          // at most one error a round, of a known access kind and response
+          good = scan_numbers(line, 2, values) && round_jobs.size() > 0 && round_error.index < 0;
+          if (good) good = values[0] inside {[0 : 6]} && values[1] inside {2, 3};
+          if (!good) begin
             tb_error($sformatf("bad error line in %s: %s", case_file, line));
+            continue;
+          end
           round_error.index = round_jobs.size() - 1;
-          round_error.phase = access_phase_e'(phase);
-          round_error.resp  = 2'(resp);
+          round_error.phase = access_phase_e'(values[0]);
+          round_error.resp  = 2'(values[1]);
         end
         default: tb_error($sformatf("unknown line in %s: %s", case_file, line));
       endcase
     end
-    if (in_round) begin
-      case_jobs.push_back(round_jobs);
-      case_errors.push_back(round_error);
-    end
+    if (in_round) push_round(round_jobs, round_error);
     $fclose(file);
+    if (case_jobs.size() == 0) tb_error($sformatf("no round in %s", case_file));
     rounds = case_jobs.size();
+  endfunction
+
+  function void push_round(job round_jobs[$], case_error_t round_error);
+    if (round_jobs.size() == 0) tb_error($sformatf("round without jobs in %s", case_file));
+    case_jobs.push_back(round_jobs);
+    case_errors.push_back(round_error);
+  endfunction
+
+  // the numbers after the keyword, which must be exactly count
+  function bit scan_numbers(string line, int count, output int values[$]);
+    int start;
+    int value;
+    string word;
+    bit first_word;
+    values = {};
+    start = -1;
+    first_word = 1;
+    for (int i = 0; i <= line.len(); i++) begin
+      if (i < line.len() && !(line[i] inside {" ", "\t", "\n", "\r"})) begin
+        if (start < 0) start = i;
+      end else if (start >= 0) begin
+        if (!first_word) begin
+          word = line.substr(start, i - 1);
+          if ($sscanf(word, "%d", value) != 1 || $sformatf("%0d", value) != word) return 0;
+          values.push_back(value);
+        end
+        first_word = 0;
+        start = -1;
+      end
+    end
+    return values.size() == count;
   endfunction
 
   function job case_job(string line);
     job j;
-    int values[19];
-    j = new();
-    if ($sscanf(
-            line,
-            "job %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
-            values[0],
-            values[1],
-            values[2],
-            values[3],
-            values[4],
-            values[5],
-            values[6],
-            values[7],
-            values[8],
-            values[9],
-            values[10],
-            values[11],
-            values[12],
-            values[13],
-            values[14],
-            values[15],
-            values[16],
-            values[17],
-            values[18]
-        ) != 19)
+    int values[$];
+    if (!scan_numbers(line, 19, values)) begin
       tb_error($sformatf("bad job line in %s: %s", case_file, line));
+      return null;
+    end
+    j = new();
     j.m = values[0];
     j.n = values[1];
     j.k = values[2];
@@ -394,6 +399,10 @@ class test_constrained extends test_base;
     j.c_page_offset = values[17];
     j.value_mix = value_mix_e'(values[18]);
     j.replay = 1;
+
+    // the builder sizes each region from its stride before placing it
+    if (j.a_stride == 0 || j.b_stride == 0 || j.c_stride == 0)
+      tb_error($sformatf("zero stride in %s: %s", case_file, line));
     return j;
   endfunction
 

@@ -266,11 +266,6 @@ class test_select;
         t = new(e, name, name);
         return t;
       end
-      "job_file": begin
-        test_job_file t;
-        t = new(e, name);
-        return t;
-      end
       default: return random_tests::create(name, e);
     endcase
   endfunction

@@ -173,8 +173,5 @@ write.
 - The rows of the latency budget in doc/microarchitecture.rst come from two
   traces taken before the load side and the write side were joined. Only the
   total (863 cycles) was measured on the joined design.
-- The testbench has two replay formats for reduced cases, the `.case` files
-  of the random tests and the `.jobs` files of `job_file`, which do the same
-  job and should be folded into one.
 - Mutant row 14 is waived, with its reason on the mutants page: eqy cannot
   show that the changed count is never used while every job is poisoned.
