@@ -1,272 +1,66 @@
 class test_select;
   static function test_base create(string name, env e);
+    test_base t;
     case (name)
-      "int8_32": begin
-        test_shapes t;
-        t = new(e, name, 32, 32, 32);
-        return t;
-      end
-      "int8_64": begin
-        test_shapes t;
-        t = new(e, name, 64, 64, 64);
-        return t;
-      end
-      "int8_96x160x320": begin
-        test_shapes t;
-        t = new(e, name, 96, 160, 320);
-        return t;
-      end
-      "int8_edges": begin
-        test_edges t;
-        t = new(e, name);
-        return t;
-      end
-      "int8_odd_strides": begin
-        test_odd_strides t;
-        t = new(e, name);
-        return t;
-      end
-      "int8_unaligned": begin
-        test_unaligned t;
-        t = new(e, name);
-        return t;
-      end
-      "int8_transposed": begin
-        test_transposed t;
-        t = new(e, name);
-        return t;
-      end
-      "int8_random": begin
-        test_random t;
-        t = new(e, name, 0, 0);
-        return t;
-      end
-      "int8_random_transposed": begin
-        test_random t;
-        t = new(e, name, 0, 1);
-        return t;
-      end
-      "ready_random": begin
-        test_random t;
-        t = new(e, name, 10, 0);
-        return t;
-      end
-      "ring_wrap": begin
-        test_ring_wrap t;
-        t = new(e, name);
-        return t;
-      end
-      "malformed": begin
-        test_malformed t;
-        t = new(e, name);
-        return t;
-      end
-      "ring_setup": begin
-        test_ring_setup t;
-        t = new(e, name);
-        return t;
-      end
-      "latency": begin
-        test_latency t;
-        t = new(e, name);
-        return t;
-      end
-      "utilization": begin
-        test_utilization t;
-        t = new(e, name, IN_INT8, OUT_INT32, 0, 0, 85);
-        return t;
-      end
-      "utilization_bf16": begin
-        test_utilization t;
-        t = new(e, name, IN_INT8, OUT_BF16, 0, 0, 85);
-        return t;
-      end
-      "utilization_e4m3": begin
-        test_utilization t;
-        t = new(e, name, IN_E4M3, OUT_BF16, 0, 0, 85);
-        return t;
-      end
+      "int8_32": t = test_shapes::new(e, name, 32, 32, 32);
+      "int8_64": t = test_shapes::new(e, name, 64, 64, 64);
+      "int8_96x160x320": t = test_shapes::new(e, name, 96, 160, 320);
+      "int8_edges": t = test_edges::new(e, name);
+      "int8_odd_strides": t = test_odd_strides::new(e, name);
+      "int8_unaligned": t = test_unaligned::new(e, name);
+      "int8_transposed": t = test_transposed::new(e, name);
+      "int8_random": t = test_random::new(e, name, 0, 0);
+      "int8_random_transposed": t = test_random::new(e, name, 0, 1);
+      "ready_random": t = test_random::new(e, name, 10, 0);
+      "ring_wrap": t = test_ring_wrap::new(e, name);
+      "malformed": t = test_malformed::new(e, name);
+      "ring_setup": t = test_ring_setup::new(e, name);
+      "latency": t = test_latency::new(e, name);
+      "utilization": t = test_utilization::new(e, name, IN_INT8, OUT_INT32, 0, 0, 85);
+      "utilization_bf16": t = test_utilization::new(e, name, IN_INT8, OUT_BF16, 0, 0, 85);
+      "utilization_e4m3": t = test_utilization::new(e, name, IN_E4M3, OUT_BF16, 0, 0, 85);
       "utilization_e4m3_vectors": begin
-        test_utilization t;
-        t = new(e, name, IN_E4M3, OUT_BF16, 0, 0, 85, 1, 50);
-        return t;
+        t = test_utilization::new(e, name, IN_E4M3, OUT_BF16, 0, 0, 85, 1, 50);
       end
       "utilization_write_slow": begin
-        test_utilization t;
-        t = new(e, name, IN_INT8, OUT_BF16, 0, 0, 85, 0, 200);
-        return t;
+        t = test_utilization::new(e, name, IN_INT8, OUT_BF16, 0, 0, 85, 0, 200);
       end
-      "utilization_mxfp4": begin
-        test_utilization t;
-        t = new(e, name, IN_MXFP4, OUT_BF16, 1, 10, 80);
-        return t;
-      end
-      "axi_read_error": begin
-        test_axi_error t;
-        t = new(e, name, 0);
-        return t;
-      end
-      "axi_write_error": begin
-        test_axi_error t;
-        t = new(e, name, 1);
-        return t;
-      end
-      "descriptor_read_error": begin
-        test_axi_error t;
-        t = new(e, name, 2);
-        return t;
-      end
-      "scale_read_error": begin
-        test_axi_error t;
-        t = new(e, name, 3);
-        return t;
-      end
-      "axi_write_error_last": begin
-        test_axi_error t;
-        t = new(e, name, 5);
-        return t;
-      end
-      "record_write_error": begin
-        test_axi_error t;
-        t = new(e, name, 4);
-        return t;
-      end
-      "reset_traffic": begin
-        test_reset_traffic t;
-        t = new(e, name);
-        return t;
-      end
-      "fp8_e4m3": begin
-        test_float t;
-        t = new(e, name, IN_E4M3);
-        return t;
-      end
-      "fp8_e5m2": begin
-        test_float t;
-        t = new(e, name, IN_E5M2);
-        return t;
-      end
-      "mxfp4": begin
-        test_float t;
-        t = new(e, name, IN_MXFP4);
-        return t;
-      end
-      "epilogue": begin
-        test_epilogue t;
-        t = new(e, name);
-        return t;
-      end
-      "model_check": begin
-        test_model_check t;
-        t = new(e, name);
-        return t;
-      end
-      "record_path_big": begin
-        test_record_path t;
-        t = new(e, name, 0);
-        return t;
-      end
-      "record_path_delay": begin
-        test_record_path t;
-        t = new(e, name, 1);
-        return t;
-      end
-      "error_last_panel": begin
-        test_error_pipeline t;
-        t = new(e, name, 0);
-        return t;
-      end
-      "malformed_prefetched": begin
-        test_error_pipeline t;
-        t = new(e, name, 1);
-        return t;
-      end
-      "int8_thin", "mxfp4_thin", "mxfp4_then_int8": begin
-        test_shape_list t;
-        t = new(e, name, name);
-        return t;
-      end
-      "chain": begin
-        test_chain t;
-        t = new(e, name);
-        return t;
-      end
-      "queue_deep": begin
-        test_queue t;
-        t = new(e, name, 0);
-        return t;
-      end
-      "irq_control": begin
-        test_queue t;
-        t = new(e, name, 1);
-        return t;
-      end
-      "int8_blocks", "int8_large_sums": begin
-        test_blocks t;
-        t = new(e, name);
-        return t;
-      end
-      "early_resume": begin
-        test_early_resume t;
-        t = new(e, name);
-        return t;
-      end
-      "vector_read_error_slverr": begin
-        test_epilogue_error t;
-        t = new(e, name, 0, 2'b10);
-        return t;
-      end
-      "vector_read_error_decerr": begin
-        test_epilogue_error t;
-        t = new(e, name, 0, 2'b11);
-        return t;
-      end
-      "c_input_read_error_slverr": begin
-        test_epilogue_error t;
-        t = new(e, name, 1, 2'b10);
-        return t;
-      end
-      "c_input_read_error_decerr": begin
-        test_epilogue_error t;
-        t = new(e, name, 1, 2'b11);
-        return t;
-      end
-      "write_buffer_full": begin
-        test_full_queues t;
-        t = new(e, name, 0);
-        return t;
-      end
-      "c_input_ring_full": begin
-        test_full_queues t;
-        t = new(e, name, 1);
-        return t;
-      end
-      "read_contexts_full": begin
-        test_full_queues t;
-        t = new(e, name, 2);
-        return t;
-      end
-      "reset_first_cycle": begin
-        test_reset_first_cycle t;
-        t = new(e, name);
-        return t;
-      end
-      "format_transpose", "bank_stride_formats", "mxfp4_1x16": begin
-        test_formats t;
-        t = new(e, name, name);
-        return t;
-      end
-      "k_split": begin
-        test_k_split t;
-        t = new(e, name);
-        return t;
-      end
-      "epilogue_values", "epilogue_narrow_c": begin
-        test_epilogue_values t;
-        t = new(e, name, name);
-        return t;
-      end
-      default: return random_tests::create(name, e);
+      "utilization_mxfp4": t = test_utilization::new(e, name, IN_MXFP4, OUT_BF16, 1, 10, 80);
+      "axi_read_error": t = test_axi_error::new(e, name, 0);
+      "axi_write_error": t = test_axi_error::new(e, name, 1);
+      "descriptor_read_error": t = test_axi_error::new(e, name, 2);
+      "scale_read_error": t = test_axi_error::new(e, name, 3);
+      "axi_write_error_last": t = test_axi_error::new(e, name, 5);
+      "record_write_error": t = test_axi_error::new(e, name, 4);
+      "reset_traffic": t = test_reset_traffic::new(e, name);
+      "fp8_e4m3": t = test_float::new(e, name, IN_E4M3);
+      "fp8_e5m2": t = test_float::new(e, name, IN_E5M2);
+      "mxfp4": t = test_float::new(e, name, IN_MXFP4);
+      "epilogue": t = test_epilogue::new(e, name);
+      "model_check": t = test_model_check::new(e, name);
+      "record_path_big": t = test_record_path::new(e, name, 0);
+      "record_path_delay": t = test_record_path::new(e, name, 1);
+      "error_last_panel": t = test_error_pipeline::new(e, name, 0);
+      "malformed_prefetched": t = test_error_pipeline::new(e, name, 1);
+      "int8_thin", "mxfp4_thin", "mxfp4_then_int8": t = test_shape_list::new(e, name, name);
+      "chain": t = test_chain::new(e, name);
+      "queue_deep": t = test_queue::new(e, name, 0);
+      "irq_control": t = test_queue::new(e, name, 1);
+      "int8_blocks", "int8_large_sums": t = test_blocks::new(e, name);
+      "early_resume": t = test_early_resume::new(e, name);
+      "vector_read_error_slverr": t = test_epilogue_error::new(e, name, 0, 2'b10);
+      "vector_read_error_decerr": t = test_epilogue_error::new(e, name, 0, 2'b11);
+      "c_input_read_error_slverr": t = test_epilogue_error::new(e, name, 1, 2'b10);
+      "c_input_read_error_decerr": t = test_epilogue_error::new(e, name, 1, 2'b11);
+      "write_buffer_full": t = test_full_queues::new(e, name, 0);
+      "c_input_ring_full": t = test_full_queues::new(e, name, 1);
+      "read_contexts_full": t = test_full_queues::new(e, name, 2);
+      "reset_first_cycle": t = test_reset_first_cycle::new(e, name);
+      "format_transpose", "bank_stride_formats", "mxfp4_1x16": t = test_formats::new(e, name, name);
+      "k_split": t = test_k_split::new(e, name);
+      "epilogue_values", "epilogue_narrow_c": t = test_epilogue_values::new(e, name, name);
+      default: t = random_tests::create(name, e);
     endcase
+    return t;
   endfunction
 endclass
