@@ -288,7 +288,7 @@ one injected error (read, C write or completion record). It checks half and
 slot ownership, the C gate, completion order, that no late read beat lands in
 a buffer after an error, that C is written at most once per job across a halt
 and resume, and that the ring always finishes. It explores 2,886 states in
-under a second.
+under a second (``make model``).
 
 The message-level model has no cycles, registers or stalls, so it says nothing
 about the sequencer's pipeline. Every job's store waits for the previous
@@ -377,11 +377,12 @@ The tags and halves are ordered, so symmetry does not apply. Nearly all of the t
 testing the guard for every combination of inputs, which is why the inputs
 were split over two rules rather than behaviour dropped. The split model has
 the same 41,811 cycle states (counted by a cover statement on a copy) and
-85,510 states with latched inputs, 127,321 in all. ``make model`` took 113
-seconds, including the C compile, at a load average of 15 to 19. The pipeline
-model ran for 66 seconds, most of them in the liveness proof. It finds no
-error, no deadlock and no liveness failure, and reaches every cover statement,
-including the C gate holding the second job and the ring restart.
+85,510 states with latched inputs, 127,321 in all. ``make model`` took 112
+seconds, including both C compiles, at a load average of 13. The pipeline
+model ran for 63 seconds, of which the search took about 20 and the liveness
+proof the rest. It finds no error and no liveness failure, and reaches every
+cover statement, including the C gate holding the second job
+and the ring restart. ``model/run.sh`` installs rumur where it is missing.
 
 A copy of the model without the C gate (the drain head no longer waits for
 the previous record) stops on "stores start before the previous record came

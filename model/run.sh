@@ -2,6 +2,13 @@
 # Builds and runs every Murphi model; any error, deadlock, liveness failure or
 # cover statement that is not hit fails.
 set -euo pipefail
+
+# rumur is a Debian package, installed here on a machine that lacks it
+if ! command -v rumur >/dev/null; then
+  apt-get update -qq
+  apt-get install -y -qq rumur >/dev/null
+fi
+
 out=${1:-build/model}
 mkdir -p "$out"
 status=0

@@ -95,10 +95,10 @@ mutants` applies each row of `dv/tests/cases/mutants.tsv` to a copy of the
 design and runs its test (doc/mutants.rst).
 
 Outside CI, `make test-perf` runs the utilization measurements, `make model`
-runs the two Murphi models (Debian package `rumur`), `make place UNIT=<unit>`
-runs one unit through the OpenROAD flow's placement on ASAP7, and `make synth`
-synthesizes the full-size design hierarchically (both need `FLOW_HOME`, see
-syn/README.rst). The tools are Verilator 5.052, slang 11, Verible, Yosys 0.69
+runs the two Murphi models (Debian package `rumur`, which the model script
+installs), `make place UNIT=<unit>` runs one unit through the OpenROAD flow's
+placement on ASAP7, and `make synth` synthesizes the full-size design
+hierarchically (both need `FLOW_HOME`, see syn/README.rst). The tools are Verilator 5.052, slang 11, Verible, Yosys 0.69
 with eqy, SymbiYosys and abc, ccache (Debian package, which `.ci/run`
 installs) and Python 3 with NumPy and ml-dtypes. A full `.ci/run` took
 1,513 s on an 8-core machine (lint 51 s, elab 69 s, test 611 s, coverage 4 s,
@@ -124,8 +124,8 @@ write.
 | Cover points (checker cover statements and covergroup bins) | every one hit | 238 of 238 | `make coverage` |
 | SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS | 8 of 8 PASS in 61 s | `make formal` |
 | Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` |
-| Murphi message model | no error | 2,886 states, no error | `make model` |
-| Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 41,811 states, no error, no deadlock, in 487 s at a load average of 28 | `make model` |
+| Murphi message model | no error | 2,886 states, no error, in under a second | `make model` |
+| Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 127,321 states (41,811 of them cycle states), no error, progress holds as a liveness property, in 63 s (`make model` 112 s in all) at a load average of 13 | `make model` |
 | Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | sequencer +180, address generators +193, AXI master +249, one row unit +589, 4 × 4 array +694, host −354 ps; scratchpad, epilogue and 8 row units not placed | `make place UNIT=<unit>` |
 
 ## Known issues
@@ -152,10 +152,10 @@ write.
   depth (20 cycles, 12 for reads and 10 for writes, and 14), because abc pdr
   did not converge on them. The AXI write proof leaves out dropped bursts
   (`wq_drop`) and headers that follow their beats.
-- `make model` runs past its five-minute limit on a loaded machine: the
-  pipeline model took 487 s at a load average of 28 (about 5.5 minutes of
-  CPU time). The model holds two jobs of one tile each, and leaves jobs of
-  several tiles, rows or blocks to the message model.
+- The sequencer pipeline model holds two jobs of one block of one tile each
+  and no fence, so jobs of several tiles, rows or blocks are checked only in
+  the message model and the fence only in the formal proof and the
+  top-level tests.
 - No test places a poison in the cycle that a write header is accepted or
   that a beat is on offer with WREADY low (design review rows 15 and 16),
   and no test checks the order of C writes against the error record on the
