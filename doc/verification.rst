@@ -287,8 +287,9 @@ per message. It has three jobs of two K panels and two tiles, two halves and
 one injected error (read, C write or completion record). It checks half and
 slot ownership, the C gate, completion order, that no late read beat lands in
 a buffer after an error, that C is written at most once per job across a halt
-and resume, and that the ring always finishes. It explores 2,886 states in
-under a second (``make model``).
+and resume, and that the ring always finishes. The job and panel of a free
+half, the job of a free slot and the record that is not in flight are
+undefined. It explores 2,345 states in under a second (``make model``).
 
 The message-level model has no cycles, registers or stalls, so it says nothing
 about the sequencer's pipeline. Every job's store waits for the previous

@@ -111,8 +111,8 @@ begin
       rd[k][h] := 0;
     end;
   end;
-  rec_job := 0;
-  rec_err := false;
+  undefine rec_job;
+  undefine rec_err;
   lj := 0;
   lp := 0;
   nexthalf := 0;
@@ -121,13 +121,13 @@ begin
   ct := 0;
   for h: half_t do
     hs[h] := H_FREE;
-    hjob[h] := 0;
-    hpan[h] := 0;
+    undefine hjob[h];
+    undefine hpan[h];
     hout[h] := 0;
   end;
   for t: tile_t do
     ss[t] := S_FREE;
-    sjob[t] := 0;
+    undefine sjob[t];
   end;
   dj := 0;
   done_next := 0;
@@ -199,6 +199,8 @@ ruleset h: half_t do
     if ct = NTILE - 1 then
       ct := 0;
       hs[h] := H_FREE;
+      undefine hjob[h];
+      undefine hpan[h];
       if cp = NPAN - 1 then
         cp := 0;
         cj := cj + 1;
@@ -220,6 +222,7 @@ begin
   assert head = dj "C written before the previous record came back";
   for t: tile_t do
     ss[t] := S_FREE;
+    undefine sjob[t];
   end;
   cw[dj] := cw[dj] + 1;
   wout[dj] := 1;
@@ -277,6 +280,8 @@ ruleset bad: boolean do
       end;
       err_rec_sent := true;
     end;
+    undefine rec_job;
+    undefine rec_err;
   end;
 end;
 
@@ -289,9 +294,12 @@ begin
   for h: half_t do
     hs[h] := H_FREE;
     hout[h] := 0;
+    undefine hjob[h];
+    undefine hpan[h];
   end;
   for t: tile_t do
     ss[t] := S_FREE;
+    undefine sjob[t];
   end;
   for k: job_t do
     if k >= err_job then
@@ -311,9 +319,12 @@ begin
   for h: half_t do
     hs[h] := H_FREE;
     hout[h] := 0;
+    undefine hjob[h];
+    undefine hpan[h];
   end;
   for t: tile_t do
     ss[t] := S_FREE;
+    undefine sjob[t];
   end;
   for k: job_t do
     if k >= head then
