@@ -378,9 +378,9 @@ The tags and halves are ordered, so symmetry does not apply. Nearly all of the t
 testing the guard for every combination of inputs, which is why the inputs
 were split over two rules rather than behaviour dropped. The split model has
 the same 41,811 cycle states (counted by a cover statement on a copy) and
-85,510 states with latched inputs, 127,321 in all. ``make model`` took 112
-seconds, including both C compiles, at a load average of 13. The pipeline
-model ran for 63 seconds, of which the search took about 20 and the liveness
+85,510 states with latched inputs, 127,321 in all. ``make model`` took 92
+seconds, including both C compiles, at a load average of 12. The pipeline
+model ran for 51 seconds, of which the search took about 15 and the liveness
 proof the rest. It finds no error and no liveness failure, and reaches every
 cover statement, including the C gate holding the second job
 and the ring restart. ``model/run.sh`` installs rumur where it is missing.

@@ -125,7 +125,7 @@ write.
 | SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS | 8 of 8 PASS in 61 s | `make formal` |
 | Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` |
 | Murphi message model | no error | 2,345 states, no error, in under a second | `make model` |
-| Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 127,321 states (41,811 of them cycle states), no error, progress holds as a liveness property, in 63 s (`make model` 112 s in all) at a load average of 13 | `make model` |
+| Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 127,321 states (41,811 of them cycle states), no error, progress holds as a liveness property, in 51 s (`make model` 92 s in all) at a load average of 12 | `make model` |
 | Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | sequencer +180, address generators +193, AXI master +249, one row unit +589, 4 × 4 array +694, host −354 ps; scratchpad, epilogue and 8 row units not placed | `make place UNIT=<unit>` |
 
 ## Known issues
