@@ -126,7 +126,7 @@ write.
 | Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` |
 | Murphi message model | no error | 2,886 states, no error | `make model` |
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 41,811 states, no error, no deadlock, in 487 s at a load average of 28 | `make model` |
-| Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | sequencer +180, address generators +193, AXI master +249, one row unit +589, 4 × 4 array +694, host −354 ps; scratchpad, epilogue and 8 row units not placed | `make place UNIT=<unit>` |
+| Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | sequencer +180, address generators +193, AXI master +249, scratchpad +168, one row unit +589, 4 × 4 array +753, host −354 ps; epilogue and 8 row units not placed | `make place UNIT=<unit>` |
 
 ## Known issues
 
@@ -135,13 +135,13 @@ write.
   first attempt failed on paths from input ports in the host (−389 ps),
   address generators (−414 ps), AXI master (−322 ps) and sequencer (−318 ps),
   while every register-to-register path met. In the second attempt the
-  sequencer (+180 ps) and the AXI master (+249 ps) meet, the address
-  generators meet in a third run (+193 ps), and the host still fails from its
-  input ports (−354 ps) into the descriptor-check multipliers and through the
-  hand enable to `job_valid`. The scratchpad, the epilogue and the row
-  accumulate units at reduced size have not been placed, so the pipelined
-  epilogue and drain paths have no post-placement figure. The figures are in
-  syn/README.rst.
+  sequencer (+180 ps), the AXI master (+249 ps), the scratchpad (+168 ps) and
+  the 4 × 4 array (+753 ps) meet, the address generators meet in a third run
+  (+193 ps), and the host still fails from its input ports (−354 ps) into the
+  descriptor-check multipliers and through the hand enable to `job_valid`. The
+  epilogue and the row accumulate units at reduced size have not been placed,
+  so the pipelined epilogue and drain paths have no post-placement figure. The
+  figures are in syn/README.rst.
 - `make synth` maps the full-size design hierarchically (about 2.62 million
   cells and 97 macros, 49 minutes, 1.2 GB), but OpenSTA does not read the
   joined netlist, because Yosys writes parameter overrides on the
