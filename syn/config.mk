@@ -57,9 +57,9 @@ ifneq ($(filter $(UNIT),bmx_spad bmx_racc bmx_row_acc bmx_epi bmx_axi),)
 export CORE_UTILIZATION = 30
 endif
 
-# full-size top for make synth: the mac cell and the row accumulate unit come
-# from their own runs
+# full-size top for make synth: the repeated units come from their own runs
+REPEATED_UNITS = bmx_mac_cell bmx_row_acc bmx_array_collect bmx_epi_convert bmx_epi_c_convert
 ifeq ($(UNIT),bmx_top)
-export SYNTH_BLACKBOXES = bmx_mac_cell bmx_row_acc
+export SYNTH_BLACKBOXES = $(REPEATED_UNITS)
 export SYNTH_MINIMUM_KEEP_SIZE =
 endif
