@@ -14,18 +14,6 @@ if { [llength $reset] > 0 } {
   set_false_path -from $reset
 }
 
-# leaf cells and macros
-set leaf_cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
-set macro_count 0
-foreach cell $leaf_cells {
-  if { [string match fake* [get_property $cell ref_name]] } {
-    incr macro_count
-  }
-}
-set report [open $out/$unit.cells.txt w]
-puts $report "$unit [llength $leaf_cells] $macro_count"
-close $report
-
 # model of the ports for the top
 write_timing_model -library_name ${unit}_model $out/$unit.lib
 

@@ -31,7 +31,8 @@ def unit_defaults(unit, root):
         dump = os.path.join(scratch, "unit.json")
         subprocess.run(
             ["slang", "-q", "-D", "SYNTHESIS", "-D", "BMX_ASAP7_MACROS",
-             "-I", os.path.join(root, "rtl/include"), "--top", unit,
+             "-I", os.path.join(root, "rtl/include"), "--ignore-unknown-modules",
+             "--top", unit,
              "--ast-json", dump, "--ast-json-scope", unit] + files,
             check=True)
         body = json.load(open(dump))["body"]

@@ -48,33 +48,49 @@ run_sta() {
     >"$out/$name.sta.log" 2>&1 || { tail -20 "$out/$name.sta.log" >&2; exit 1; }
 }
 
-# the top is timed with each repeated unit replaced by a timing model
-# extracted from that unit's own netlist, because the flat full-size
-# netlist needs more memory in opensta than the machine has to spare
-rm -f "$out"/*.lib "$out"/*.cells.txt "$out"/*.slack.txt "$out"/*.paths.txt \
-  "$out"/{cells,units,tns,unit_paths}.txt
+# the joined netlist is linked whole to count its cells, and the top is timed
+# with each repeated unit replaced by a timing model from the unit's own
+# netlist, because timing all 2.6 million cells flat takes more memory in
+# opensta than the shared machine has to spare
+rm -f "$out"/*.lib "$out"/*.slack.txt "$out"/*.paths.txt \
+  "$out"/{joined_cells,units,tns,unit_paths}.txt
 python3 syn/strip_params.py "$(netlist bmx_top)" "$out/bmx_top.joined.v" $repeated \
   >"$out/strip.log" || exit 1
+joined=""
+for part in $repeated; do
+  joined="$joined $(netlist $part)"
+done
+run_sta joined syn/sta_link.tcl SYNTH_TOP=bmx_top SYNTH_REPEATED="$repeated" \
+  SYNTH_NETLISTS="$joined $out/bmx_top.joined.v"
 for unit in $repeated; do
   run_sta $unit syn/sta_unit.tcl SYNTH_UNIT=$unit SYNTH_NETLIST="$(netlist $unit)"
-  for file in $unit.cells.txt $unit.slack.txt $unit.lib; do
+  for file in $unit.slack.txt $unit.paths.txt $unit.lib; do
     [ -s "$out/$file" ] || { echo "synth: $out/$file missing" >&2; exit 1; }
   done
 done
 run_sta bmx_top syn/sta.tcl SYNTH_TOP=bmx_top SYNTH_REPEATED="$repeated" \
   SYNTH_NETLIST="$out/bmx_top.joined.v"
 
-# every report line
-units=$(grep -c 'worst slack' "$out/units.txt" || true)
-[ "$units" -ge 9 ] || { echo "synth: units.txt has $units unit lines" >&2; exit 1; }
-grep -q '^total ' "$out/cells.txt" || { echo "synth: no total in cells.txt" >&2; exit 1; }
+# every report line: the total and each top-level unit, then each of these
+# units, the output ports and each repeated unit
+grep -q '^total .* cells ' "$out/joined_cells.txt" || { echo "synth: no total cells" >&2; exit 1; }
+top_units=$(($(grep -c ' cells .* macros$' "$out/joined_cells.txt") - 1))
+repeated_lines=$(grep -c ' macros each, [0-9]* instances$' "$out/joined_cells.txt" || true)
+[ "$repeated_lines" -eq "$(wc -w <<<"$repeated")" ] ||
+  { echo "synth: $repeated_lines repeated units in joined_cells.txt" >&2; exit 1; }
+expected=$((top_units + 1 + $(wc -w <<<"$repeated")))
+units=$(grep -c 'worst slack .* tns .* failing' "$out/units.txt" || true)
+[ "$top_units" -gt 0 ] && [ "$units" -eq "$expected" ] ||
+  { echo "synth: units.txt has $units of $expected lines" >&2; exit 1; }
+[ -s "$out/unit_paths.txt" ] || { echo "synth: $out/unit_paths.txt missing" >&2; exit 1; }
 for key in worst tns; do
   grep -q "^$key -\?[0-9]" "$out/tns.txt" || { echo "synth: no $key in tns.txt" >&2; exit 1; }
 done
 
 for part in $parts; do
   grep -E 'Elapsed|Maximum resident' "$out/$part.time" | sed "s/^\s*/$part synthesis: /"
-  grep -E 'Elapsed|Maximum resident' "$out/$part.sta.time" | sed "s/^\s*/$part sta: /"
 done
-cat "$out/cells.txt"
-cat "$out"/*.slack.txt "$out/units.txt" "$out/tns.txt"
+for name in joined $parts; do
+  grep -E 'Elapsed|Maximum resident' "$out/$name.sta.time" | sed "s/^\s*/$name sta: /"
+done
+cat "$out/joined_cells.txt" "$out/units.txt" "$out/tns.txt"
