@@ -3,9 +3,10 @@
 #
 # Yosys writes every parameter, localparam and genvar of a black-boxed instance
 # as an override, which the OpenSTA Verilog reader rejects, so they are removed.
-# Each name that is a parameter or localparam of the unit must first equal the
-# value slang gives the unit elaborated alone, as in its own synthesis run.
-# Genvars and generate-block names follow from those and are not compared.
+# Each name must first equal the value slang gives the unit elaborated alone,
+# as in its own synthesis run. A genvar and a localparam inside a generate loop
+# carry the value of the loop's last block in the netlist, so they are
+# compared with that block, and a name that the unit does not define fails.
 
 import json
 import os
@@ -36,8 +37,19 @@ def unit_defaults(unit, root):
              "--ast-json", dump, "--ast-json-scope", unit] + files,
             check=True)
         body = json.load(open(dump))["body"]
-    return {member["name"]: literal_value(member["value"])
-            for member in body["members"] if member["kind"] == "Parameter"}
+    values = {}
+    collect_values(body, values)
+    return values
+
+
+def collect_values(scope, values):
+    for member in scope["members"]:
+        if member["kind"] == "Parameter":
+            values[member["name"]] = literal_value(member["value"])
+        elif member["kind"] == "GenerateBlockArray":
+            collect_values(member, values)
+        elif member["kind"] == "GenerateBlock" and not member["isUninstantiated"]:
+            collect_values(member, values)
 
 
 def main():
@@ -65,7 +77,9 @@ def main():
                     break
                 name, value = item.groups()
                 expected = defaults.get(unit, {}).get(name)
-                if expected is not None and literal_value(value) != expected:
+                if expected is None:
+                    errors.append(f"{unit} {name} is not defined in the unit")
+                elif literal_value(value) != expected:
                     errors.append(f"{unit} {name} is {value}, {expected} in its own run")
             closing = re.match(r"^\s*\) (.+)$", line)
             if not closing:
