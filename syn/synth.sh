@@ -40,57 +40,46 @@ for file in $libs; do
   [ -f "$file" ] || { echo "synth: $file missing" >&2; exit 1; }
 done
 
-run_sta() {
-  local name=$1 script=$2
-  shift 2
-  env SYNTH_OUT="$out" SYNTH_LIBS="$libs" "$@" \
-    /usr/bin/time -v -o "$out/$name.sta.time" sta -no_init -no_splash -exit "$script" \
-    >"$out/$name.sta.log" 2>&1 || { tail -20 "$out/$name.sta.log" >&2; exit 1; }
-}
+# opensta reads the netlists of the repeated units and the top, and links and
+# times the whole design, which peaked at 7.9 GB
+need=$((9 * 1024 * 1024))
+free=$(awk '/^MemAvailable:/ {print $2}' /proc/meminfo)
+[ "$free" -ge "$need" ] ||
+  { echo "synth: $((free / 1024)) MB available, opensta needs about 9 GB" >&2; exit 1; }
 
-# the joined netlist is linked whole to count its cells, and the top is timed
-# with each repeated unit replaced by a timing model from the unit's own
-# netlist, because timing all 2.6 million cells flat takes more memory in
-# opensta than the shared machine has to spare
-rm -f "$out"/*.lib "$out"/*.slack.txt "$out"/*.paths.txt \
-  "$out"/{joined_cells,units,tns,unit_paths}.txt
+rm -f "$out"/{cells,units,tns,unit_paths,worst_paths}.txt "$out/sta.log" "$out/sta.time"
 python3 syn/strip_params.py "$(netlist bmx_top)" "$out/bmx_top.joined.v" $repeated \
-  >"$out/strip.log" || exit 1
-joined=""
+  >"$out/strip.log"
+netlists=""
 for part in $repeated; do
-  joined="$joined $(netlist $part)"
+  netlists="$netlists $(netlist $part)"
 done
-run_sta joined syn/sta_link.tcl SYNTH_TOP=bmx_top SYNTH_REPEATED="$repeated" \
-  SYNTH_NETLISTS="$joined $out/bmx_top.joined.v"
-for unit in $repeated; do
-  run_sta $unit syn/sta_unit.tcl SYNTH_UNIT=$unit SYNTH_NETLIST="$(netlist $unit)"
-  for file in $unit.slack.txt $unit.paths.txt $unit.lib; do
-    [ -s "$out/$file" ] || { echo "synth: $out/$file missing" >&2; exit 1; }
-  done
-done
-run_sta bmx_top syn/sta.tcl SYNTH_TOP=bmx_top SYNTH_REPEATED="$repeated" \
-  SYNTH_NETLIST="$out/bmx_top.joined.v"
+SYNTH_OUT=$out SYNTH_TOP=bmx_top SYNTH_REPEATED=$repeated SYNTH_LIBS=$libs \
+  SYNTH_NETLISTS="$netlists $out/bmx_top.joined.v" \
+  /usr/bin/time -v -o "$out/sta.time" sta -no_init -no_splash -exit syn/sta.tcl \
+  >"$out/sta.log" 2>&1 || { tail -20 "$out/sta.log" >&2; exit 1; }
 
-# every report line: the total and each top-level unit, then each of these
-# units, the output ports and each repeated unit
-grep -q '^total .* cells ' "$out/joined_cells.txt" || { echo "synth: no total cells" >&2; exit 1; }
-top_units=$(($(grep -c ' cells .* macros$' "$out/joined_cells.txt") - 1))
-repeated_lines=$(grep -c ' macros each, [0-9]* instances$' "$out/joined_cells.txt" || true)
-[ "$repeated_lines" -eq "$(wc -w <<<"$repeated")" ] ||
-  { echo "synth: $repeated_lines repeated units in joined_cells.txt" >&2; exit 1; }
-expected=$((top_units + 1 + $(wc -w <<<"$repeated")))
-units=$(grep -c 'worst slack .* tns .* failing' "$out/units.txt" || true)
-[ "$top_units" -gt 0 ] && [ "$units" -eq "$expected" ] ||
-  { echo "synth: units.txt has $units of $expected lines" >&2; exit 1; }
-[ -s "$out/unit_paths.txt" ] || { echo "synth: $out/unit_paths.txt missing" >&2; exit 1; }
+# every report line: the total, each top-level unit and each repeated unit,
+# then the slack of each top-level unit and the output ports
+for file in cells units tns unit_paths worst_paths; do
+  [ -s "$out/$file.txt" ] || { echo "synth: $out/$file.txt missing" >&2; exit 1; }
+done
+grep -q '^total .* cells .* macros$' "$out/cells.txt" || { echo "synth: no total cells" >&2; exit 1; }
+for unit in $repeated; do
+  grep -q "^$unit .* cells .* macros each, [0-9]* instances$" "$out/cells.txt" ||
+    { echo "synth: no cell count for $unit" >&2; exit 1; }
+done
+units=$(awk '$1 != "total" && / cells .* macros$/ {print $1}' "$out/cells.txt")
+[ -n "$units" ] || { echo "synth: no top-level unit in cells.txt" >&2; exit 1; }
+for unit in $units outputs; do
+  grep -q "^$unit .*worst slack .* tns .* failing .* unconstrained " "$out/units.txt" ||
+    { echo "synth: no slack for $unit" >&2; exit 1; }
+done
 for key in worst tns; do
   grep -q "^$key -\?[0-9]" "$out/tns.txt" || { echo "synth: no $key in tns.txt" >&2; exit 1; }
 done
 
-for part in $parts; do
-  grep -E 'Elapsed|Maximum resident' "$out/$part.time" | sed "s/^\s*/$part synthesis: /"
+for part in $parts sta; do
+  grep -E 'Elapsed|Maximum resident' "$out/$part.time" | sed "s/^\s*/$part: /"
 done
-for name in joined $parts; do
-  grep -E 'Elapsed|Maximum resident' "$out/$name.sta.time" | sed "s/^\s*/$name sta: /"
-done
-cat "$out/joined_cells.txt" "$out/units.txt" "$out/tns.txt"
+cat "$out/cells.txt" "$out/units.txt" "$out/tns.txt" "$out/worst_paths.txt"
