@@ -41,11 +41,11 @@ for file in $libs; do
 done
 
 # opensta reads the netlists of the repeated units and the top, and links and
-# times the whole design, which peaked at 7.9 GB
+# times the whole design, which peaked at 7.7 GiB
 need=$((9 * 1024 * 1024))
 free=$(awk '/^MemAvailable:/ {print $2}' /proc/meminfo)
 [ "$free" -ge "$need" ] ||
-  { echo "synth: $((free / 1024)) MB available, opensta needs about 9 GB" >&2; exit 1; }
+  { echo "synth: $((free / 1024)) MiB available, opensta needs about 9 GiB" >&2; exit 1; }
 
 rm -f "$out"/{cells,units,tns,unit_paths,worst_paths}.txt "$out/sta.log" "$out/sta.time"
 python3 syn/strip_params.py "$(netlist bmx_top)" "$out/bmx_top.joined.v" $repeated \
