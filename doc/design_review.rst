@@ -102,9 +102,10 @@ of the streamed write contract and the two load walkers. A test named here runs 
      - high
      - At most one 32-bit add plus about 0.5 ns of mux or shift per stage. The
        group sum is kept in split-carry form and resolved at the row end.
-     - ``make synth``. The MAC cell alone has +706 ps of slack before
-       placement. The full design did not finish synthesis, and unit runs of
-       the control units fail on unbuffered fan-out (listed in the README).
+     - ``make synth`` times the full-size design before placement. Every
+       endpoint in the array meets timing (worst +995 ps), and the failing
+       endpoints all start at input ports of the AXI master and the host
+       (Physical design and timing, Full-size synthesis).
    * - 9
      - The 32×32×32 latency budget had about 50 cycles of margin.
      - medium

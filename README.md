@@ -126,6 +126,7 @@ write.
 | Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` |
 | Murphi message model | no error | 2,886 states, no error | `make model` |
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 41,811 states, no error, no deadlock, in 487 s at a load average of 28 | `make model` |
+| Full-size synthesis before placement, slow corner, 2,222 ps | | 2,641,641 cells, 97 macros; worst setup slack −498 ps on 20 endpoints from input ports, +995 ps in the array | `make synth` |
 | Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | sequencer +180, address generators +193, AXI master +249, one row unit +589, 4 × 4 array +694, host −354 ps; scratchpad, epilogue and 8 row units not placed | `make place UNIT=<unit>` |
 
 ## Known issues
@@ -142,12 +143,14 @@ write.
   accumulate units at reduced size have not been placed, so the pipelined
   epilogue and drain paths have no post-placement figure. The figures are in
   syn/README.rst.
-- `make synth` maps the full-size design hierarchically (about 2.62 million
-  cells and 97 macros, 49 minutes, 1.2 GB), but OpenSTA does not read the
-  joined netlist, because Yosys writes parameter overrides on the
-  black-boxed MAC cell instances. The full-size design is not timed.
-  `make pnr` (routing) and the gate-level test from X in Icarus are not
-  built.
+- `make synth` synthesizes and times the full-size design before placement
+  (2,641,641 cells and 97 macros, 20 minutes, 7.7 GiB in OpenSTA). It fails
+  by up to −498 ps on 20 endpoints, all on paths from input ports of the AXI
+  master and the host through gates that also take the unbuffered reset net,
+  whose slew OpenSTA passes on. These figures are not the timing result,
+  which is the placed figure of each unit (Physical design and timing,
+  Full-size synthesis). `make pnr` (routing) and the gate-level test from X
+  in Icarus are not built.
 - The sequencer, the AXI master and the drain are proved only to a bounded
   depth (20 cycles, 12 for reads and 10 for writes, and 14), because abc pdr
   did not converge on them. The AXI write proof leaves out dropped bursts
