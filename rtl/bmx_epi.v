@@ -76,52 +76,72 @@ module bmx_epi (
   localparam STRB_W = `BMX_STRB_W;
   localparam ACC_W = `BMX_ACC_W;
   localparam LANES = DATA_W / ACC_W;
-  localparam SEG_W = JOB_W + ADDR_W + 13 + 1 + 1 + 1;
-  localparam WORD_IN_W = JOB_W + 1 + 6 + 1 + DATA_W;
+  localparam LANE_W = $clog2(LANES);
+  localparam BYTES_W = `BMX_BYTES_W;
+  localparam OFFSET_W = `BMX_BEAT_OFFSET_W;
+  localparam WORD_W = `BMX_ACC_AW;
+  localparam TILE_WORD_W = $clog2(`BMX_ACC_WORDS_PER_TILE_ROW);
+  localparam STAGE_AW = `BMX_STAGE_AW;
+  localparam OUT_FMT_W = `BMX_OUT_FMT_W;
+  localparam SIZE_W = `BMX_SIZE_W;
+  localparam PART_W = OFFSET_W - LANE_W;
+  localparam [SIZE_W-1:0] SIZE_BYTE = `BMX_SIZE_BYTE;
+  localparam [SIZE_W-1:0] SIZE_HALF = `BMX_SIZE_HALF;
+  localparam [SIZE_W-1:0] SIZE_WORD = `BMX_SIZE_WORD;
+  localparam BYTE_W = 8;
+  localparam BYTE_SHIFT = $clog2(BYTE_W);
+  localparam HALF_W = 2 * BYTE_W;
+  localparam HALF_BYTES = HALF_W / BYTE_W;
+  localparam WORD_BYTES = ACC_W / BYTE_W;
+  localparam integer BEAT_LAST = `BMX_BEAT_BYTES - 1;
+  localparam [OFFSET_W:0] BYTE_WORD_BYTES = LANES[OFFSET_W:0];
+  localparam [OFFSET_W:0] LAST_OFFSET = {1'b0, {OFFSET_W{1'b1}}};
+  localparam SEG_W = JOB_W + ADDR_W + BYTES_W + 1 + 1 + 1;
+  localparam WORD_IN_W = JOB_W + 1 + WORD_W + 1 + DATA_W;
   localparam LAT_W = 5;
-  localparam [LAT_W-1:0] LAT_STEPS = 5'd23;
-  localparam [LAT_W-1:0] LAT_CONVERT = 5'd5;
-  localparam [LAT_W-1:0] LAT_DIRECT = 5'd2;
+  localparam [LAT_W-1:0] LAT_STEPS = 23;
+  localparam [LAT_W-1:0] LAT_CONVERT = 5;
+  localparam [LAT_W-1:0] LAT_DIRECT = 2;
   localparam CONVERT_AT = LAT_STEPS - LAT_CONVERT;
   localparam DIRECT_AT = LAT_STEPS - LAT_DIRECT;
-  localparam RING_AW = 8;
-  localparam RING_WORDS = 256;
-  localparam VEC_AW = 6;
-  localparam VEC_WORDS = 64;
-  localparam ROW_WORDS_W = 7;
-  localparam META_W = 1 + 1 + 1 + 1 + LANES + 5 + 2 + JOB_W + 8;
-  localparam STEP_W = 1 + JOB_W + 2 + 1 + RING_AW + 2 + 1 + ROW_WORDS_W + VEC_AW;
+  localparam RING_AW = `BMX_CIN_AW;
+  localparam RING_WORDS = 1 << RING_AW;
+  localparam VEC_AW = `BMX_VEC_AW;
+  localparam VEC_WORDS = 1 << VEC_AW;
+  localparam ROW_WORDS_W = `BMX_ROW_BEATS_W;
+  localparam META_W = 1 + 1 + 1 + 1 + LANES + OFFSET_W + SIZE_W + JOB_W + STAGE_AW;
+  localparam STEP_W = 1 + JOB_W + SIZE_W + 1 + RING_AW + PART_W + 1 + ROW_WORDS_W + VEC_AW;
   localparam STEP_WORDS = VEC_AW;
   localparam STEP_RELEASE = STEP_WORDS + ROW_WORDS_W;
   localparam STEP_PART = STEP_RELEASE + 1;
-  localparam STEP_RING = STEP_PART + 2;
+  localparam STEP_RING = STEP_PART + PART_W;
   localparam STEP_USE = STEP_RING + RING_AW;
   localparam STEP_SIZE = STEP_USE + 1;
-  localparam STEP_JOB = STEP_SIZE + 2;
+  localparam STEP_JOB = STEP_SIZE + SIZE_W;
   localparam STEP_FP = STEP_JOB + JOB_W;
   localparam SCALE_READ = 1;
   localparam BIAS_READ = 5;
   localparam RING_READ = 9;
 
   // per-job epilogue settings
-  reg [2:0] out_fmt_reg[0:JOBS-1];
+  reg [OUT_FMT_W-1:0] out_fmt_reg[0:JOBS-1];
   reg relu_reg[0:JOBS-1];
   reg to_fp_reg[0:JOBS-1];
-  reg [1:0] size_reg[0:JOBS-1];
+  reg [SIZE_W-1:0] size_reg[0:JOBS-1];
   reg c_in_reg[0:JOBS-1];
   reg scale_en_reg[0:JOBS-1];
   reg bias_en_reg[0:JOBS-1];
 
-  wire [2:0] ctx_out_fmt = ctx_desc[`BMX_CTL_OUT_FMT];
+  wire [OUT_FMT_W-1:0] ctx_out_fmt = ctx_desc[`BMX_CTL_OUT_FMT];
   wire ctx_fp_out = (ctx_out_fmt == `BMX_OUT_FP32) || (ctx_out_fmt == `BMX_OUT_BF16) ||
       (ctx_out_fmt == `BMX_OUT_E4M3);
-  reg [1:0] ctx_size;
+  reg [SIZE_W-1:0] ctx_size;
 
   always @(*) begin
     case (ctx_out_fmt)
-      `BMX_OUT_FP32, `BMX_OUT_INT32: ctx_size = 2'd2;
-      `BMX_OUT_BF16: ctx_size = 2'd1;
-      default: ctx_size = 2'd0;
+      `BMX_OUT_FP32, `BMX_OUT_INT32: ctx_size = SIZE_WORD;
+      `BMX_OUT_BF16: ctx_size = SIZE_HALF;
+      default: ctx_size = SIZE_BYTE;
     endcase
   end
 
@@ -162,12 +182,12 @@ module bmx_epi (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  wire [ JOB_W-1:0] sq_job;
-  wire [ADDR_W-1:0] sq_addr;
-  wire [      12:0] sq_bytes;
-  wire              sq_parity;
-  wire              sq_last;
-  wire              sq_vector;
+  wire [  JOB_W-1:0] sq_job;
+  wire [ ADDR_W-1:0] sq_addr;
+  wire [BYTES_W-1:0] sq_bytes;
+  wire               sq_parity;
+  wire               sq_last;
+  wire               sq_vector;
 
   assign {sq_job, sq_addr, sq_bytes, sq_parity, sq_last, sq_vector} = seg_head;
 
@@ -178,25 +198,26 @@ module bmx_epi (
   reg [ADDR_W-1:0] pre_end_reg;
   reg pre_ctx_reg;
   reg pre_last_reg;
-  reg [1:0] pre_size_reg;
-  reg [6:0] pre_beats_reg;
-  reg [5:0] pre_need_reg;
-  reg [5:0] pre_drain_reg;
-  reg [2:0] pre_lanes_reg;
+  reg [SIZE_W-1:0] pre_size_reg;
+  reg [ROW_WORDS_W-1:0] pre_beats_reg;
+  reg [WORD_W-1:0] pre_need_reg;
+  reg [WORD_W-1:0] pre_drain_reg;
+  reg [LANE_W-1:0] pre_lanes_reg;
   reg pre_c_in_reg;
   reg [ROW_WORDS_W-1:0] pre_ring_words_reg;
   reg pre_vector_reg;
   reg [ROW_WORDS_W:0] pre_vector_need_reg;
 
-  wire [1:0] sq_size = size_reg[sq_job];
+  wire [SIZE_W-1:0] sq_size = size_reg[sq_job];
   /* verilator lint_off UNUSEDSIGNAL */
   // a segment holds at most 512 elements and 65 beats, so the upper bits are zero
-  wire [12:0] sq_elems = sq_bytes >> sq_size;
-  wire [12:0] sq_elem_last = sq_elems - 13'd1;
-  wire [12:0] sq_byte_end = {8'd0, sq_addr[4:0]} + sq_bytes - 13'd1;
-  wire [12:0] sq_ring_words = (sq_bytes + 13'd31) >> 5;
+  wire [BYTES_W-1:0] sq_elems = sq_bytes >> sq_size;
+  wire [BYTES_W-1:0] sq_elem_last = sq_elems - 1'b1;
+  wire [BYTES_W-1:0] sq_byte_end = {{(BYTES_W - OFFSET_W) {1'b0}}, sq_addr[OFFSET_W-1:0]} +
+      sq_bytes - 1'b1;
+  wire [BYTES_W-1:0] sq_ring_words = (sq_bytes + BEAT_LAST[BYTES_W-1:0]) >> OFFSET_W;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ROW_WORDS_W-1:0] sq_vector_words = {1'b0, sq_elem_last[8:3]} + 7'd1;
+  wire [ROW_WORDS_W-1:0] sq_vector_words = {1'b0, sq_elem_last[LANE_W+WORD_W-1:LANE_W]} + 1'b1;
   wire sq_scale_en = scale_en_reg[sq_job];
   wire sq_bias_en = bias_en_reg[sq_job];
   /* verilator lint_off UNUSEDSIGNAL */
@@ -226,14 +247,14 @@ module bmx_epi (
     if (seg_head_pop) begin
       pre_job_reg <= sq_job;
       pre_addr_reg <= sq_addr;
-      pre_end_reg <= sq_addr + {{(ADDR_W - 13) {1'b0}}, sq_bytes};
+      pre_end_reg <= sq_addr + {{(ADDR_W - BYTES_W) {1'b0}}, sq_bytes};
       pre_ctx_reg <= sq_parity;
       pre_last_reg <= sq_last;
       pre_size_reg <= sq_size;
-      pre_beats_reg <= sq_byte_end[11:5] + 7'd1;
-      pre_need_reg <= sq_elem_last[8:3];
-      pre_drain_reg <= {sq_elem_last[8:5], 2'b11};
-      pre_lanes_reg <= sq_elem_last[2:0];
+      pre_beats_reg <= sq_byte_end[OFFSET_W+ROW_WORDS_W-1:OFFSET_W] + 1'b1;
+      pre_need_reg <= sq_elem_last[LANE_W+WORD_W-1:LANE_W];
+      pre_drain_reg <= {sq_elem_last[LANE_W+WORD_W-1:LANE_W+TILE_WORD_W], {TILE_WORD_W{1'b1}}};
+      pre_lanes_reg <= sq_elem_last[LANE_W-1:0];
       pre_c_in_reg <= c_in_reg[sq_job];
       pre_ring_words_reg <= sq_ring_words[ROW_WORDS_W-1:0];
       pre_vector_reg <= sq_vector && (sq_scale_en || sq_bias_en);
@@ -273,7 +294,7 @@ module bmx_epi (
   reg prev_last_reg;
 
   wire pre_merge = prev_valid_reg && !prev_last_reg && (prev_job_reg == pre_job_reg) &&
-      (prev_end_reg == pre_addr_reg) && (pre_addr_reg[4:0] == 5'd0);
+      (prev_end_reg == pre_addr_reg) && (pre_addr_reg[OFFSET_W-1:0] == {OFFSET_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -292,23 +313,23 @@ module bmx_epi (
   end
 
   // row contexts, one per row parity
-  reg  [             JOB_W-1:0] ctx_job_reg       [0:1];
-  reg  [`BMX_BEAT_OFFSET_W-1:0] ctx_offset_reg    [0:1];
-  reg  [                   1:0] ctx_size_reg      [0:1];
-  reg  [                   5:0] ctx_need_reg      [0:1];
-  reg  [                   5:0] ctx_drain_reg     [0:1];
-  reg  [                   2:0] ctx_lanes_reg     [0:1];
-  reg  [                   7:0] ctx_start_reg     [0:1];
-  reg                           ctx_c_in_reg      [0:1];
-  reg                           ctx_steps_reg     [0:1];
-  reg                           ctx_to_fp_reg     [0:1];
-  reg  [           RING_AW-1:0] ctx_ring_reg      [0:1];
-  reg  [       ROW_WORDS_W-1:0] ctx_ring_words_reg[0:1];
+  reg  [      JOB_W-1:0] ctx_job_reg       [0:1];
+  reg  [   OFFSET_W-1:0] ctx_offset_reg    [0:1];
+  reg  [     SIZE_W-1:0] ctx_size_reg      [0:1];
+  reg  [     WORD_W-1:0] ctx_need_reg      [0:1];
+  reg  [     WORD_W-1:0] ctx_drain_reg     [0:1];
+  reg  [     LANE_W-1:0] ctx_lanes_reg     [0:1];
+  reg  [   STAGE_AW-1:0] ctx_start_reg     [0:1];
+  reg                    ctx_c_in_reg      [0:1];
+  reg                    ctx_steps_reg     [0:1];
+  reg                    ctx_to_fp_reg     [0:1];
+  reg  [    RING_AW-1:0] ctx_ring_reg      [0:1];
+  reg  [ROW_WORDS_W-1:0] ctx_ring_words_reg[0:1];
 
   // accumulator words
-  wire                          word_valid;
-  wire                          word_pop;
-  wire [         WORD_IN_W-1:0] word_head;
+  wire                   word_valid;
+  wire                   word_pop;
+  wire [  WORD_IN_W-1:0] word_head;
 
   bmx_fifo #(
       .WIDTH(WORD_IN_W),
@@ -332,43 +353,43 @@ module bmx_epi (
 
   wire [ JOB_W-1:0] wh_job;
   wire              wh_ctx;
-  wire [       5:0] wh_word;
+  wire [WORD_W-1:0] wh_word;
   wire              wh_fp;
   wire [DATA_W-1:0] wh_data;
 
   assign {wh_job, wh_ctx, wh_word, wh_fp, wh_data} = word_head;
 
-  wire [1:0] wh_size = ctx_size_reg[wh_ctx];
+  wire [SIZE_W-1:0] wh_size = ctx_size_reg[wh_ctx];
   wire wh_needed = (wh_word <= ctx_need_reg[wh_ctx]);
   wire wh_final = (wh_word == ctx_need_reg[wh_ctx]);
 
   // ring word of this accumulator word, shared by two or four words of a narrow format
   reg [RING_WORDS-1:0] ring_valid_reg;
-  reg [5:0] wh_ring_word;
-  reg [1:0] wh_c_part;
+  reg [WORD_W-1:0] wh_ring_word;
+  reg [PART_W-1:0] wh_c_part;
   reg wh_ring_done;
 
   always @(*) begin
     case (wh_size)
-      2'd0: begin
-        wh_ring_word = {2'd0, wh_word[5:2]};
-        wh_c_part    = wh_word[1:0];
-        wh_ring_done = (wh_word[1:0] == 2'd3);
+      SIZE_BYTE: begin
+        wh_ring_word = wh_word >> PART_W;
+        wh_c_part    = wh_word[PART_W-1:0];
+        wh_ring_done = &wh_word[PART_W-1:0];
       end
-      2'd1: begin
-        wh_ring_word = {1'b0, wh_word[5:1]};
+      SIZE_HALF: begin
+        wh_ring_word = wh_word >> 1;
         wh_c_part    = {1'b0, wh_word[0]};
         wh_ring_done = wh_word[0];
       end
       default: begin
         wh_ring_word = wh_word;
-        wh_c_part    = 2'd0;
+        wh_c_part    = {PART_W{1'b0}};
         wh_ring_done = 1'b1;
       end
     endcase
   end
 
-  wire [RING_AW-1:0] wh_ring = ctx_ring_reg[wh_ctx] + {2'd0, wh_ring_word};
+  wire [RING_AW-1:0] wh_ring = ctx_ring_reg[wh_ctx] + {{(RING_AW - WORD_W) {1'b0}}, wh_ring_word};
   wire wh_c_use = ctx_c_in_reg[wh_ctx] && wh_needed;
   wire wh_c_ready = !wh_c_use || ring_valid_reg[wh_ring];
 
@@ -419,19 +440,19 @@ module bmx_epi (
     end
   end
   wire wh_row_end = (wh_word == ctx_drain_reg[wh_ctx]);
-  wire wh_first = (wh_word == 6'd0);
-  reg [4:0] wh_word_offset;
+  wire wh_first = (wh_word == {WORD_W{1'b0}});
+  reg [OFFSET_W-1:0] wh_word_offset;
 
   always @(*) begin
     case (wh_size)
-      2'd0: wh_word_offset = {wh_word[1:0], 3'd0};
-      2'd1: wh_word_offset = {wh_word[0], 4'd0};
-      default: wh_word_offset = 5'd0;
+      SIZE_BYTE: wh_word_offset = {wh_word[PART_W-1:0], {LANE_W{1'b0}}};
+      SIZE_HALF: wh_word_offset = {wh_word[0], {(LANE_W + 1) {1'b0}}};
+      default:   wh_word_offset = {OFFSET_W{1'b0}};
     endcase
   end
 
-  wire [4:0] wh_offset = ctx_offset_reg[wh_ctx] + wh_word_offset;
-  wire [LANES-1:0] wh_lanes = wh_final ? ((8'd2 << ctx_lanes_reg[wh_ctx]) - 8'd1) : {LANES{1'b1}};
+  wire [OFFSET_W-1:0] wh_offset = ctx_offset_reg[wh_ctx] + wh_word_offset;
+  wire [LANES-1:0] wh_lanes = wh_final ? ~({LANES{1'b1}} << ctx_lanes_reg[wh_ctx] << 1) : {LANES{1'b1}};
 
   always @(posedge clk) begin : ctx_active_update
     integer c;
@@ -458,7 +479,7 @@ module bmx_epi (
   always @(posedge clk) begin
     if (pre_go) begin
       ctx_job_reg[pre_ctx_reg]    <= pre_job_reg;
-      ctx_offset_reg[pre_ctx_reg] <= pre_addr_reg[4:0];
+      ctx_offset_reg[pre_ctx_reg] <= pre_addr_reg[OFFSET_W-1:0];
       ctx_size_reg[pre_ctx_reg]   <= pre_size_reg;
       ctx_need_reg[pre_ctx_reg]   <= pre_need_reg;
       ctx_drain_reg[pre_ctx_reg]  <= pre_drain_reg;
@@ -506,7 +527,7 @@ module bmx_epi (
   wire [RING_AW-1:0] ring_addr = step_reg[RING_READ][STEP_RING+:RING_AW];
   wire ring_release = step_reg[RING_READ][STEP_RELEASE];
   wire [ROW_WORDS_W-1:0] ring_release_words = step_reg[RING_READ][STEP_WORDS+:ROW_WORDS_W];
-  wire [1:0] c_part = step_reg[RING_READ+1][STEP_PART+:2];
+  wire [PART_W-1:0] c_part = step_reg[RING_READ+1][STEP_PART+:PART_W];
 
   // c input ring and column vectors
   wire [DATA_W-1:0] ring_data;
@@ -575,7 +596,7 @@ module bmx_epi (
 
   // c elements of each lane, picked from the ring word by format
   wire [JOB_W-1:0] c_job = step_reg[RING_READ+1][STEP_JOB+:JOB_W];
-  wire [1:0] c_size = step_reg[RING_READ+1][STEP_SIZE+:2];
+  wire [SIZE_W-1:0] c_size = step_reg[RING_READ+1][STEP_SIZE+:SIZE_W];
   wire c_acc_fp = step_reg[RING_READ+1][STEP_FP];
 
   // conversion lanes
@@ -584,14 +605,16 @@ module bmx_epi (
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
-      reg  [ACC_W-1:0] c_bits;
-      wire [ACC_W-1:0] c_value;
+      wire [BYTE_W-1:0] c_byte = ring_data[LANES*BYTE_W*c_part+BYTE_W*l+:BYTE_W];
+      wire [HALF_W-1:0] c_half = ring_data[LANES*HALF_W*c_part[0]+HALF_W*l+:HALF_W];
+      reg  [ ACC_W-1:0] c_bits;
+      wire [ ACC_W-1:0] c_value;
 
       always @(*) begin
         case (c_size)
-          2'd0: c_bits = {24'd0, ring_data[64*c_part+8*l+:8]};
-          2'd1: c_bits = {16'd0, ring_data[128*c_part[0]+16*l+:16]};
-          default: c_bits = ring_data[ACC_W*l+:ACC_W];
+          SIZE_BYTE: c_bits = {{(ACC_W - BYTE_W) {1'b0}}, c_byte};
+          SIZE_HALF: c_bits = {{(ACC_W - HALF_W) {1'b0}}, c_half};
+          default:   c_bits = ring_data[ACC_W*l+:ACC_W];
         endcase
       end
 
@@ -659,15 +682,15 @@ module bmx_epi (
     end
   end
 
-  wire             cv_valid;
-  wire             cv_ctx;
-  wire             cv_first;
-  wire             cv_final;
-  wire [LANES-1:0] cv_lanes;
-  wire [      4:0] cv_offset;
-  wire [      1:0] cv_size;
-  wire [JOB_W-1:0] cv_job;
-  wire [      7:0] cv_start;
+  wire                cv_valid;
+  wire                cv_ctx;
+  wire                cv_first;
+  wire                cv_final;
+  wire [   LANES-1:0] cv_lanes;
+  wire [OFFSET_W-1:0] cv_offset;
+  wire [  SIZE_W-1:0] cv_size;
+  wire [   JOB_W-1:0] cv_job;
+  wire [STAGE_AW-1:0] cv_start;
 
   assign {cv_valid, cv_ctx, cv_first, cv_final, cv_lanes, cv_offset, cv_size, cv_job,
           cv_start} = meta_reg[LAT_STEPS-1];
@@ -682,25 +705,25 @@ module bmx_epi (
     cv_mask  = {STRB_W{1'b0}};
     for (e = 0; e < LANES; e = e + 1) begin
       case (cv_size)
-        2'd0: begin
-          cv_bytes[8*e+:8] = lane_out[ACC_W*e+:8];
-          cv_mask[e]       = cv_lanes[e];
+        SIZE_BYTE: begin
+          cv_bytes[BYTE_W*e+:BYTE_W] = lane_out[ACC_W*e+:BYTE_W];
+          cv_mask[e]                 = cv_lanes[e];
         end
-        2'd1: begin
-          cv_bytes[16*e+:16] = lane_out[ACC_W*e+:16];
-          cv_mask[2*e+:2]    = {2{cv_lanes[e]}};
+        SIZE_HALF: begin
+          cv_bytes[HALF_W*e+:HALF_W] = lane_out[ACC_W*e+:HALF_W];
+          cv_mask[HALF_BYTES*e+:HALF_BYTES] = {HALF_BYTES{cv_lanes[e]}};
         end
         default: begin
-          cv_bytes[32*e+:32] = lane_out[ACC_W*e+:32];
-          cv_mask[4*e+:4]    = {4{cv_lanes[e]}};
+          cv_bytes[ACC_W*e+:ACC_W] = lane_out[ACC_W*e+:ACC_W];
+          cv_mask[WORD_BYTES*e+:WORD_BYTES] = {WORD_BYTES{cv_lanes[e]}};
         end
       endcase
     end
   end
 
-  wire [2*DATA_W-1:0] cv_window = {{DATA_W{1'b0}}, cv_bytes} << {cv_offset, 3'd0};
+  wire [2*DATA_W-1:0] cv_window = {{DATA_W{1'b0}}, cv_bytes} << {cv_offset, {BYTE_SHIFT{1'b0}}};
   wire [2*STRB_W-1:0] cv_window_mask = {{STRB_W{1'b0}}, cv_mask} << cv_offset;
-  wire                cv_cross = ({1'b0, cv_offset} + (6'd8 << cv_size)) > 6'd31;
+  wire                cv_cross = ({1'b0, cv_offset} + (BYTE_WORD_BYTES << cv_size)) > LAST_OFFSET;
 
   reg                 pk_valid_reg;
   reg                 pk_ctx_reg;
@@ -708,7 +731,7 @@ module bmx_epi (
   reg                 pk_final_reg;
   reg                 pk_cross_reg;
   reg  [   JOB_W-1:0] pk_job_reg;
-  reg  [         7:0] pk_start_reg;
+  reg  [STAGE_AW-1:0] pk_start_reg;
   reg  [2*DATA_W-1:0] pk_window_reg;
   reg  [2*STRB_W-1:0] pk_mask_reg;
 
@@ -734,11 +757,11 @@ module bmx_epi (
   // beat assembly, one partial beat per context
   reg [DATA_W-1:0] asm_data_reg[0:1];
   reg [STRB_W-1:0] asm_strb_reg[0:1];
-  reg [7:0] asm_slot_reg[0:1];
+  reg [STAGE_AW-1:0] asm_slot_reg[0:1];
 
   wire [DATA_W-1:0] pk_base_data = pk_first_reg ? {DATA_W{1'b0}} : asm_data_reg[pk_ctx_reg];
   wire [STRB_W-1:0] pk_base_strb = pk_first_reg ? {STRB_W{1'b0}} : asm_strb_reg[pk_ctx_reg];
-  wire [7:0] pk_slot = pk_first_reg ? pk_start_reg : asm_slot_reg[pk_ctx_reg];
+  wire [STAGE_AW-1:0] pk_slot = pk_first_reg ? pk_start_reg : asm_slot_reg[pk_ctx_reg];
   wire [STRB_W-1:0] pk_low_mask = pk_mask_reg[STRB_W-1:0];
   wire [STRB_W-1:0] pk_high_mask = pk_mask_reg[2*STRB_W-1:STRB_W];
   reg [DATA_W-1:0] pk_merged;
@@ -746,7 +769,8 @@ module bmx_epi (
   always @(*) begin : pk_merged_logic
     integer n;
     for (n = 0; n < STRB_W; n = n + 1) begin
-      pk_merged[8*n+:8] = pk_low_mask[n] ? pk_window_reg[8*n+:8] : pk_base_data[8*n+:8];
+      pk_merged[BYTE_W*n+:BYTE_W] = pk_low_mask[n] ? pk_window_reg[BYTE_W*n+:BYTE_W] :
+          pk_base_data[BYTE_W*n+:BYTE_W];
     end
   end
 
@@ -759,7 +783,7 @@ module bmx_epi (
       if (pk_cross_reg) begin
         asm_data_reg[pk_ctx_reg] <= pk_window_reg[2*DATA_W-1:DATA_W];
         asm_strb_reg[pk_ctx_reg] <= pk_high_mask;
-        asm_slot_reg[pk_ctx_reg] <= pk_slot + 8'd1;
+        asm_slot_reg[pk_ctx_reg] <= pk_slot + 1'b1;
       end else begin
         asm_data_reg[pk_ctx_reg] <= pk_merged;
         asm_strb_reg[pk_ctx_reg] <= pk_base_strb | pk_low_mask;
@@ -782,7 +806,7 @@ module bmx_epi (
       .flush      (flush),
       .row_push   (pre_go),
       .row_job    (pre_job_reg),
-      .row_beat   (pre_addr_reg[ADDR_W-1:5]),
+      .row_beat   (pre_addr_reg[ADDR_W-1:OFFSET_W]),
       .row_beats  (pre_beats_reg),
       .row_last   (pre_last_reg),
       .row_merge  (pre_merge),

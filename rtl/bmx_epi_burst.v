@@ -8,15 +8,15 @@ module bmx_epi_burst (
     input wire                 flush,
 
     // rows in segment order, each with its staging space reserved
-    input  wire                        row_push,
-    input  wire [      `BMX_JOB_W-1:0] row_job,
-    input  wire [     `BMX_ADDR_W-6:0] row_beat,
-    input  wire [`BMX_ROW_BEATS_W-1:0] row_beats,
-    input  wire                        row_last,
-    input  wire                        row_merge,
-    output wire                        row_room,
-    output wire [   `BMX_STAGE_AW-1:0] row_start,
-    output wire [     `BMX_STAGE_AW:0] free_beats,
+    input  wire                                      row_push,
+    input  wire [                    `BMX_JOB_W-1:0] row_job,
+    input  wire [`BMX_ADDR_W-`BMX_BEAT_OFFSET_W-1:0] row_beat,
+    input  wire [              `BMX_ROW_BEATS_W-1:0] row_beats,
+    input  wire                                      row_last,
+    input  wire                                      row_merge,
+    output wire                                      row_room,
+    output wire [                 `BMX_STAGE_AW-1:0] row_start,
+    output wire [                   `BMX_STAGE_AW:0] free_beats,
 
     // completed beats, two per cycle at most, on consecutive slots
     input wire                     first_en,
@@ -47,18 +47,22 @@ module bmx_epi_burst (
   localparam JOB_W = `BMX_JOB_W;
   localparam DATA_W = `BMX_DATA_W;
   localparam STRB_W = `BMX_STRB_W;
-  localparam BEAT_W = `BMX_ADDR_W - 5;
-  localparam SLOTS = 256;
-  localparam SLOT_W = 8;
-  localparam BANK_WORDS = 128;
-  localparam BANK_AW = 7;
+  localparam BEAT_W = `BMX_ADDR_W - `BMX_BEAT_OFFSET_W;
+  localparam SLOT_W = `BMX_STAGE_AW;
+  localparam SLOTS = 1 << SLOT_W;
+  localparam BANK_AW = SLOT_W - 1;
+  localparam BANK_WORDS = 1 << BANK_AW;
+  localparam BEATS_W = `BMX_ROW_BEATS_W;
+  localparam PAGE_BEAT_W = `BMX_PAGE_W - `BMX_BEAT_OFFSET_W;
   localparam ENTRY_W = DATA_W + STRB_W;
-  localparam ROW_W = JOB_W + BEAT_W + 7 + 1 + 1;
+  localparam ROW_W = JOB_W + BEAT_W + BEATS_W + 1 + 1;
   localparam LEN_W = `BMX_BURST_LEN_W;
   localparam HEAD_W = 1 + BEAT_W + LEN_W + JOB_W + 1;
   localparam OUT_DEPTH = 4;
-  localparam [LEN_W-1:0] LEN_MAX = 4'd15;
-  localparam [6:0] PAGE_LAST = 7'h7F;
+  localparam OUT_PTR_W = 2;
+  localparam [LEN_W-1:0] LEN_MAX = {LEN_W{1'b1}};
+  localparam [PAGE_BEAT_W-1:0] PAGE_LAST = {PAGE_BEAT_W{1'b1}};
+  localparam [BEATS_W-1:0] ONE_BEAT = 1;
 
   // poison through a register for the drop flag, because wq_drop is an
   // output and the poison port would otherwise reach it in the same cycle. A
@@ -81,7 +85,7 @@ module bmx_epi_burst (
 
   wire            row_fifo_ready;
 
-  assign row_room   = row_fifo_ready && (space >= {2'd0, row_beats});
+  assign row_room   = row_fifo_ready && (space >= {{(SLOT_W + 1 - BEATS_W) {1'b0}}, row_beats});
   assign row_start  = alloc_reg[SLOT_W-1:0];
   assign free_beats = space;
 
@@ -89,7 +93,7 @@ module bmx_epi_burst (
     if (!rst_n || flush) begin
       alloc_reg <= {(SLOT_W + 1) {1'b0}};
     end else if (row_push) begin
-      alloc_reg <= alloc_reg + {2'd0, row_beats};
+      alloc_reg <= alloc_reg + {{(SLOT_W + 1 - BEATS_W) {1'b0}}, row_beats};
     end
   end
 
@@ -118,11 +122,11 @@ module bmx_epi_burst (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  wire [ JOB_W-1:0] next_job;
-  wire [BEAT_W-1:0] next_addr;
-  wire [       6:0] next_beats;
-  wire              next_last;
-  wire              next_merge;
+  wire [  JOB_W-1:0] next_job;
+  wire [ BEAT_W-1:0] next_addr;
+  wire [BEATS_W-1:0] next_beats;
+  wire               next_last;
+  wire               next_merge;
 
   assign {next_job, next_addr, next_beats, next_last, next_merge} = next_data;
 
@@ -134,7 +138,7 @@ module bmx_epi_burst (
   reg row_active_reg;
   reg [JOB_W-1:0] row_job_reg;
   reg [BEAT_W-1:0] row_addr_reg;
-  reg [6:0] row_left_reg;
+  reg [BEATS_W-1:0] row_left_reg;
   reg row_last_reg;
   reg open_reg;
   reg [BEAT_W-1:0] open_addr_reg;
@@ -142,8 +146,8 @@ module bmx_epi_burst (
   reg read_pending_reg;
   reg read_bank_reg;
 
-  wire [2:0] out_level;
-  wire credit = ({1'b0, out_level} + {3'd0, read_pending_reg}) < OUT_DEPTH;
+  wire [OUT_PTR_W:0] out_level;
+  wire credit = ({1'b0, out_level} + {{(OUT_PTR_W + 1) {1'b0}}, read_pending_reg}) < OUT_DEPTH;
   wire head_ready;
   wire [SLOT_W-1:0] walk_slot = walk_ptr_reg[SLOT_W-1:0];
   wire row_poisoned = row_active_reg && poison[row_job_reg];
@@ -153,11 +157,11 @@ module bmx_epi_burst (
   wire walk_take = row_active_reg && !row_poisoned && head_ready && credit &&
       present_reg[walk_slot];
   wire walk_step = walk_drop || walk_take;
-  wire row_end = (row_left_reg == 7'd1);
+  wire row_end = (row_left_reg == ONE_BEAT);
   wire merge_next = !row_last_reg && next_valid && next_merge;
-  wire [LEN_W-1:0] take_len = open_reg ? (open_len_reg + 4'd1) : 4'd0;
+  wire [LEN_W-1:0] take_len = open_reg ? (open_len_reg + 1'b1) : {LEN_W{1'b0}};
   wire [BEAT_W-1:0] take_start = open_reg ? open_addr_reg : row_addr_reg;
-  wire take_close = (take_len == LEN_MAX) || (row_addr_reg[6:0] == PAGE_LAST) ||
+  wire take_close = (take_len == LEN_MAX) || (row_addr_reg[PAGE_BEAT_W-1:0] == PAGE_LAST) ||
       (row_end && !merge_next);
   wire row_done = walk_step && row_end;
   wire row_load = next_valid && (!row_active_reg || row_done);
@@ -332,7 +336,7 @@ module bmx_epi_burst (
   bmx_fifo #(
       .WIDTH(ENTRY_W),
       .DEPTH(OUT_DEPTH),
-      .PTR_W(2)
+      .PTR_W(OUT_PTR_W)
   ) u_out_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -352,7 +356,7 @@ module bmx_epi_burst (
   assign {wd_strb, wd_data} = out_data;
 
   assign wq_valid = head_valid;
-  assign wq_addr = {head_addr, 5'd0};
+  assign wq_addr = {head_addr, {`BMX_BEAT_OFFSET_W{1'b0}}};
   assign wq_len = head_len;
   assign wq_job = head_job;
   assign wq_drop = head_discard;

@@ -22,27 +22,48 @@ module bmx_epi_convert (
 );
 
   localparam W = `BMX_ACC_W;
-  localparam [7:0] EXP_INT_TOP = 8'd158;
-  localparam [7:0] EXP_HALF = 8'd126;
-  localparam [7:0] EXP_E4M3_NORMAL = 8'd121;
-  localparam [7:0] EXP_E4M3_OVER = 8'd136;
-  localparam [3:0] EXP_E4M3_BIAS = 4'd8;
-  localparam [7:0] EXP_E4M3_SUB = 8'd141;
-  localparam [5:0] EXP_FIX_SHIFT = 6'd54;
-  localparam [6:0] E4M3_MAX = 7'h7E;
+  localparam FMT_W = `BMX_OUT_FMT_W;
+  localparam STEPS_W = 3;
+  localparam EXP_W = 8;
+  localparam FRAC_W = 23;
+  localparam SIG_W = FRAC_W + 1;
+  localparam ROUND_W = W - SIG_W;
+  localparam LEAD_W = $clog2(W);
+  localparam FIX_W = 2 * W;
+  localparam FIX_SHIFT_W = $clog2(FIX_W);
+  localparam BYTE_W = 8;
+  localparam HALF_W = 2 * BYTE_W;
+  localparam E4M3_EXP_W = 4;
+  localparam E4M3_MANT_W = 3;
+  localparam E4M3_MAG_W = E4M3_EXP_W + E4M3_MANT_W;
+  localparam [EXP_W-1:0] EXP_ZERO = 0;
+  localparam [EXP_W-1:0] EXP_ONES = {EXP_W{1'b1}};
+  localparam [EXP_W-1:0] EXP_INT_TOP = 158;
+  localparam [EXP_W-1:0] EXP_HALF = 126;
+  localparam [EXP_W-1:0] EXP_E4M3_NORMAL = 121;
+  localparam [EXP_W-1:0] EXP_E4M3_OVER = 136;
+  localparam [E4M3_EXP_W-1:0] EXP_E4M3_BIAS = 8;
+  localparam [EXP_W-1:0] EXP_E4M3_SUB = 141;
+  localparam [FIX_SHIFT_W-1:0] EXP_FIX_SHIFT = 54;
+  localparam [E4M3_MAG_W-1:0] E4M3_MAX = 7'h7E;
+  localparam [LEAD_W-1:0] LEAD_MAX = {LEAD_W{1'b1}};
+  localparam [W-1:0] INT32_MAX = {1'b0, {(W - 1) {1'b1}}};
+  localparam [W-1:0] INT32_MIN = {1'b1, {(W - 1) {1'b0}}};
+  localparam [BYTE_W-1:0] INT8_MAX = {1'b0, {(BYTE_W - 1) {1'b1}}};
+  localparam [BYTE_W-1:0] INT8_MIN = {1'b1, {(BYTE_W - 1) {1'b0}}};
 
   // stage 1: magnitude of an integer bound for fp32
-  reg  [W-1:0] s1_value_reg;
-  reg          s1_sign_reg;
-  reg          s1_int_to_fp_reg;
-  reg          s1_fp_reg;
-  reg  [  2:0] s1_fmt_reg;
-  reg          s1_relu_reg;
-  reg  [  2:0] s1_steps_reg;
-  reg          s1_skip_reg;
+  reg  [      W-1:0] s1_value_reg;
+  reg                s1_sign_reg;
+  reg                s1_int_to_fp_reg;
+  reg                s1_fp_reg;
+  reg  [  FMT_W-1:0] s1_fmt_reg;
+  reg                s1_relu_reg;
+  reg  [STEPS_W-1:0] s1_steps_reg;
+  reg                s1_skip_reg;
 
-  wire         in_int_to_fp = !in_fp && in_to_fp;
-  wire [W-1:0] in_magnitude = in_value[W-1] ? (~in_value + 1'b1) : in_value;
+  wire               in_int_to_fp = !in_fp && in_to_fp;
+  wire [      W-1:0] in_magnitude = in_value[W-1] ? (~in_value + 1'b1) : in_value;
 
   always @(posedge clk) begin
     s1_value_reg     <= in_int_to_fp ? in_magnitude : in_value;
@@ -56,55 +77,58 @@ module bmx_epi_convert (
   end
 
   // stage 2: normalize
-  reg [W-1:0] s2_value_reg;
-  reg [  7:0] s2_exp_reg;
-  reg         s2_sign_reg;
-  reg         s2_int_to_fp_reg;
-  reg         s2_fp_reg;
-  reg [  2:0] s2_fmt_reg;
-  reg         s2_relu_reg;
-  reg [  2:0] s2_steps_reg;
-  reg         s2_skip_reg;
+  reg [      W-1:0] s2_value_reg;
+  reg [  EXP_W-1:0] s2_exp_reg;
+  reg               s2_sign_reg;
+  reg               s2_int_to_fp_reg;
+  reg               s2_fp_reg;
+  reg [  FMT_W-1:0] s2_fmt_reg;
+  reg               s2_relu_reg;
+  reg [STEPS_W-1:0] s2_steps_reg;
+  reg               s2_skip_reg;
 
-  reg [  4:0] s1_lead;
+  reg [ LEAD_W-1:0] s1_lead;
 
   always @(*) begin : s1_lead_logic
     integer b;
-    s1_lead = 5'd0;
+    s1_lead = {LEAD_W{1'b0}};
     for (b = 0; b < W; b = b + 1) begin
       if (s1_value_reg[b]) begin
-        s1_lead = 5'd31 - b[4:0];
+        s1_lead = LEAD_MAX - b[LEAD_W-1:0];
       end
     end
   end
 
   always @(posedge clk) begin
-    s2_value_reg     <= s1_int_to_fp_reg ? (s1_value_reg << s1_lead) : s1_value_reg;
-    s2_exp_reg       <= (s1_value_reg == {W{1'b0}}) ? 8'd0 : (EXP_INT_TOP - {3'd0, s1_lead});
-    s2_sign_reg      <= s1_sign_reg;
+    s2_value_reg <= s1_int_to_fp_reg ? (s1_value_reg << s1_lead) : s1_value_reg;
+    s2_exp_reg       <= (s1_value_reg == {W{1'b0}}) ? EXP_ZERO :
+        (EXP_INT_TOP - {{(EXP_W - LEAD_W) {1'b0}}, s1_lead});
+    s2_sign_reg <= s1_sign_reg;
     s2_int_to_fp_reg <= s1_int_to_fp_reg;
-    s2_fp_reg        <= s1_fp_reg;
-    s2_fmt_reg       <= s1_fmt_reg;
-    s2_relu_reg      <= s1_relu_reg;
-    s2_steps_reg     <= s1_steps_reg;
-    s2_skip_reg      <= s1_skip_reg;
+    s2_fp_reg <= s1_fp_reg;
+    s2_fmt_reg <= s1_fmt_reg;
+    s2_relu_reg <= s1_relu_reg;
+    s2_steps_reg <= s1_steps_reg;
+    s2_skip_reg <= s1_skip_reg;
   end
 
   // stage 3: round to fp32, canonical nan
-  reg  [W-1:0] s3_value_reg;
-  reg          s3_fp_reg;
-  reg  [  2:0] s3_fmt_reg;
-  reg          s3_relu_reg;
-  reg  [  2:0] s3_steps_reg;
-  reg          s3_skip_reg;
+  reg [W-1:0] s3_value_reg;
+  reg s3_fp_reg;
+  reg [FMT_W-1:0] s3_fmt_reg;
+  reg s3_relu_reg;
+  reg [STEPS_W-1:0] s3_steps_reg;
+  reg s3_skip_reg;
 
-  wire         s2_round = s2_value_reg[7] && ((|s2_value_reg[6:0]) || s2_value_reg[8]);
-  wire [ 24:0] s2_mant = {1'b0, s2_value_reg[31:8]} + {24'd0, s2_round};
-  wire [  7:0] s2_exp = s2_exp_reg + {7'd0, s2_mant[24]};
-  wire [ 22:0] s2_frac = s2_mant[24] ? s2_mant[23:1] : s2_mant[22:0];
-  wire [W-1:0] s2_from_int = (s2_exp_reg == 8'd0) ? {W{1'b0}} : {s2_sign_reg, s2_exp, s2_frac};
+  wire s2_round = s2_value_reg[ROUND_W-1] &&
+      ((|s2_value_reg[ROUND_W-2:0]) || s2_value_reg[ROUND_W]);
+  wire [SIG_W:0] s2_mant = {1'b0, s2_value_reg[W-1:ROUND_W]} + {{SIG_W{1'b0}}, s2_round};
+  wire [EXP_W-1:0] s2_exp = s2_exp_reg + {{(EXP_W - 1) {1'b0}}, s2_mant[SIG_W]};
+  wire [FRAC_W-1:0] s2_frac = s2_mant[SIG_W] ? s2_mant[SIG_W-1:1] : s2_mant[FRAC_W-1:0];
+  wire [W-1:0] s2_from_int = (s2_exp_reg == EXP_ZERO) ? {W{1'b0}} : {s2_sign_reg, s2_exp, s2_frac};
   wire [W-1:0] s2_number = s2_int_to_fp_reg ? s2_from_int : s2_value_reg;
-  wire         s2_nan = s2_fp_reg && (s2_number[30:23] == 8'hFF) && (s2_number[22:0] != 23'd0);
+  wire s2_nan = s2_fp_reg && (s2_number[W-2-:EXP_W] == EXP_ONES) &&
+      (s2_number[FRAC_W-1:0] != {FRAC_W{1'b0}});
 
   always @(posedge clk) begin
     s3_value_reg <= s2_nan ? `BMX_FP32_QNAN : s2_number;
@@ -119,7 +143,13 @@ module bmx_epi_convert (
   localparam STEP_LAT = 18;
   localparam MUL_LAT = 4;
   localparam ADD_LAT = 7;
-  localparam CTL_W = 8;
+  localparam CTL_W = 1 + FMT_W + 1 + STEPS_W;
+  localparam CTL_C = 0;
+  localparam CTL_BIAS = 1;
+  localparam CTL_SCALE = 2;
+  localparam CTL_RELU = STEPS_W;
+  localparam CTL_FMT = CTL_RELU + 1;
+  localparam CTL_FP = CTL_FMT + FMT_W;
 
   reg [CTL_W-1:0] ctl_reg[0:STEP_LAT-1];
 
@@ -131,12 +161,12 @@ module bmx_epi_convert (
     end
   end
 
-  wire mul_scale_en = ctl_reg[MUL_LAT-1][2];
-  wire bias_fp = ctl_reg[MUL_LAT-1][7];
-  wire bias_en = ctl_reg[MUL_LAT-1][1];
-  wire c_fp = ctl_reg[MUL_LAT+ADD_LAT-1][7];
-  wire c_en = ctl_reg[MUL_LAT+ADD_LAT-1][0];
-  wire c_int_out = !ctl_reg[STEP_LAT-1][7] && ctl_reg[STEP_LAT-1][0];
+  wire mul_scale_en = ctl_reg[MUL_LAT-1][CTL_SCALE];
+  wire bias_fp = ctl_reg[MUL_LAT-1][CTL_FP];
+  wire bias_en = ctl_reg[MUL_LAT-1][CTL_BIAS];
+  wire c_fp = ctl_reg[MUL_LAT+ADD_LAT-1][CTL_FP];
+  wire c_en = ctl_reg[MUL_LAT+ADD_LAT-1][CTL_C];
+  wire c_int_out = !ctl_reg[STEP_LAT-1][CTL_FP] && ctl_reg[STEP_LAT-1][CTL_C];
 
   // column scale
   wire [W-1:0] mul_product;
@@ -228,7 +258,7 @@ module bmx_epi_convert (
   // skips the fp32 conversion
   reg [W-1:0] step_value;
   reg step_fp;
-  reg [2:0] step_fmt;
+  reg [FMT_W-1:0] step_fmt;
   reg step_relu;
 
   always @(*) begin
@@ -244,49 +274,50 @@ module bmx_epi_convert (
       step_relu  = s3_relu_reg;
     end else begin
       step_value = c_result;
-      step_fp    = ctl_reg[STEP_LAT-1][7];
-      step_fmt   = ctl_reg[STEP_LAT-1][6:4];
-      step_relu  = ctl_reg[STEP_LAT-1][3];
+      step_fp    = ctl_reg[STEP_LAT-1][CTL_FP];
+      step_fmt   = ctl_reg[STEP_LAT-1][CTL_FMT+:FMT_W];
+      step_relu  = ctl_reg[STEP_LAT-1][CTL_RELU];
     end
   end
 
   // stage 4: alignment for the narrow and integer formats
-  reg  [W-1:0] s4_value_reg;
-  reg          s4_fp_reg;
-  reg  [  2:0] s4_fmt_reg;
-  reg          s4_relu_reg;
-  reg          s4_sign_reg;
-  reg          s4_nan_reg;
-  reg          s4_int_over_reg;
-  reg  [W-1:0] s4_int_reg;
-  reg          s4_int_guard_reg;
-  reg          s4_int_sticky_reg;
-  reg  [  6:0] s4_e4m3_reg;
-  reg          s4_e4m3_guard_reg;
-  reg          s4_e4m3_sticky_reg;
-  reg          s4_e4m3_over_reg;
+  reg [W-1:0] s4_value_reg;
+  reg s4_fp_reg;
+  reg [FMT_W-1:0] s4_fmt_reg;
+  reg s4_relu_reg;
+  reg s4_sign_reg;
+  reg s4_nan_reg;
+  reg s4_int_over_reg;
+  reg [W-1:0] s4_int_reg;
+  reg s4_int_guard_reg;
+  reg s4_int_sticky_reg;
+  reg [E4M3_MAG_W-1:0] s4_e4m3_reg;
+  reg s4_e4m3_guard_reg;
+  reg s4_e4m3_sticky_reg;
+  reg s4_e4m3_over_reg;
 
-  wire [  7:0] s3_exp = step_value[30:23];
-  wire [ 23:0] s3_sig = {(s3_exp != 8'd0), step_value[22:0]};
-  wire         s3_nan = (s3_exp == 8'hFF) && (step_value[22:0] != 23'd0);
+  wire [EXP_W-1:0] s3_exp = step_value[W-2-:EXP_W];
+  wire [SIG_W-1:0] s3_sig = {(s3_exp != EXP_ZERO), step_value[FRAC_W-1:0]};
+  wire s3_nan = (s3_exp == EXP_ONES) && (step_value[FRAC_W-1:0] != {FRAC_W{1'b0}});
 
   // fixed point with 32 fraction bits, valid for exponents 126 to 157 (shift is exponent - 118)
-  wire [  5:0] s3_fix_shift = s3_exp[5:0] - EXP_FIX_SHIFT;
-  wire [ 63:0] s3_fixed = {40'd0, s3_sig} << s3_fix_shift;
-  wire         s3_int_zero = (s3_exp < EXP_HALF);
-  wire         s3_int_over = (s3_exp >= EXP_INT_TOP);
+  wire [FIX_SHIFT_W-1:0] s3_fix_shift = s3_exp[FIX_SHIFT_W-1:0] - EXP_FIX_SHIFT;
+  wire [FIX_W-1:0] s3_fixed = {{(FIX_W - SIG_W) {1'b0}}, s3_sig} << s3_fix_shift;
+  wire s3_int_zero = (s3_exp < EXP_HALF);
+  wire s3_int_over = (s3_exp >= EXP_INT_TOP);
 
   // e4m3 code before rounding, normal and subnormal
-  wire         s3_e4m3_normal = (s3_exp >= EXP_E4M3_NORMAL);
-  wire [  3:0] s3_e4m3_exp = s3_exp[3:0] - EXP_E4M3_BIAS;
-  wire [  7:0] s3_sub_shift_raw = EXP_E4M3_SUB - s3_exp;
-  wire [  4:0] s3_sub_shift = (s3_sub_shift_raw > 8'd31) ? 5'd31 : s3_sub_shift_raw[4:0];
-  wire [ 31:0] s3_sub_wide = {s3_sig, 8'd0};
+  wire s3_e4m3_normal = (s3_exp >= EXP_E4M3_NORMAL);
+  wire [E4M3_EXP_W-1:0] s3_e4m3_exp = s3_exp[E4M3_EXP_W-1:0] - EXP_E4M3_BIAS;
+  wire [EXP_W-1:0] s3_sub_shift_raw = EXP_E4M3_SUB - s3_exp;
+  wire [LEAD_W-1:0] s3_sub_shift = (s3_sub_shift_raw > {{(EXP_W - LEAD_W) {1'b0}}, LEAD_MAX}) ?
+      LEAD_MAX : s3_sub_shift_raw[LEAD_W-1:0];
+  wire [W-1:0] s3_sub_wide = {s3_sig, {ROUND_W{1'b0}}};
   /* verilator lint_off UNUSEDSIGNAL */
   // a subnormal code has three bits, so the upper bits are always zero
-  wire [ 31:0] s3_sub_shifted = s3_sub_wide >> s3_sub_shift;
+  wire [W-1:0] s3_sub_shifted = s3_sub_wide >> s3_sub_shift;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ 31:0] s3_sub_lost = s3_sub_wide & ~({32{1'b1}} << s3_sub_shift);
+  wire [W-1:0] s3_sub_lost = s3_sub_wide & ~({W{1'b1}} << s3_sub_shift);
 
   always @(posedge clk) begin
     s4_value_reg      <= step_value;
@@ -296,18 +327,18 @@ module bmx_epi_convert (
     s4_sign_reg       <= step_value[W-1];
     s4_nan_reg        <= step_fp && s3_nan;
     s4_int_over_reg   <= s3_int_over;
-    s4_int_reg        <= s3_int_zero ? {W{1'b0}} : s3_fixed[63:32];
-    s4_int_guard_reg  <= !s3_int_zero && s3_fixed[31];
-    s4_int_sticky_reg <= !s3_int_zero && (|s3_fixed[30:0]);
+    s4_int_reg        <= s3_int_zero ? {W{1'b0}} : s3_fixed[FIX_W-1:W];
+    s4_int_guard_reg  <= !s3_int_zero && s3_fixed[W-1];
+    s4_int_sticky_reg <= !s3_int_zero && (|s3_fixed[W-2:0]);
     s4_e4m3_over_reg  <= (s3_exp >= EXP_E4M3_OVER);
     if (s3_e4m3_normal) begin
-      s4_e4m3_reg        <= {s3_e4m3_exp, s3_sig[22:20]};
-      s4_e4m3_guard_reg  <= s3_sig[19];
-      s4_e4m3_sticky_reg <= |s3_sig[18:0];
+      s4_e4m3_reg        <= {s3_e4m3_exp, s3_sig[FRAC_W-1-:E4M3_MANT_W]};
+      s4_e4m3_guard_reg  <= s3_sig[FRAC_W-E4M3_MANT_W-1];
+      s4_e4m3_sticky_reg <= |s3_sig[FRAC_W-E4M3_MANT_W-2:0];
     end else begin
-      s4_e4m3_reg        <= {4'd0, s3_sub_shifted[10:8]};
-      s4_e4m3_guard_reg  <= s3_sub_shifted[7];
-      s4_e4m3_sticky_reg <= (|s3_sub_shifted[6:0]) || (|s3_sub_lost);
+      s4_e4m3_reg        <= {{E4M3_EXP_W{1'b0}}, s3_sub_shifted[ROUND_W+:E4M3_MANT_W]};
+      s4_e4m3_guard_reg  <= s3_sub_shifted[ROUND_W-1];
+      s4_e4m3_sticky_reg <= (|s3_sub_shifted[ROUND_W-2:0]) || (|s3_sub_lost);
     end
   end
 
@@ -316,33 +347,36 @@ module bmx_epi_convert (
   reg [W-1:0] s5_value_reg;
 
   wire s4_int_up = s4_int_guard_reg && (s4_int_sticky_reg || s4_int_reg[0]);
-  wire [W-1:0] s4_int_rounded = s4_sign_reg ? (~s4_int_reg + {31'd0, !s4_int_up}) :
-      (s4_int_reg + {31'd0, s4_int_up});
-  wire s4_int_sat = s4_int_over_reg || (!s4_sign_reg && s4_int_up && (s4_int_reg == 32'h7FFF_FFFF));
+  wire [W-1:0] s4_int_rounded = s4_sign_reg ? (~s4_int_reg + {{(W - 1) {1'b0}}, !s4_int_up}) :
+      (s4_int_reg + {{(W - 1) {1'b0}}, s4_int_up});
+  wire s4_int_sat = s4_int_over_reg || (!s4_sign_reg && s4_int_up && (s4_int_reg == INT32_MAX));
   wire [W-1:0] s4_int_value = s4_nan_reg ? {W{1'b0}} :
-      s4_int_sat ? (s4_sign_reg ? 32'h8000_0000 : 32'h7FFF_FFFF) : s4_int_rounded;
+      s4_int_sat ? (s4_sign_reg ? INT32_MIN : INT32_MAX) : s4_int_rounded;
 
   // int8 limits from the magnitude before rounding, beside the rounding add
-  wire s4_fp_above = s4_int_over_reg || (s4_int_reg[W-1:7] != {(W - 7) {1'b0}}) ||
-      ((s4_int_reg[6:0] == 7'h7F) && s4_int_up);
-  wire s4_fp_below = s4_int_over_reg || (s4_int_reg[W-1:8] != {(W - 8) {1'b0}}) ||
-      (s4_int_reg[7] && ((s4_int_reg[6:0] != 7'd0) || s4_int_up));
+  wire s4_fp_above = s4_int_over_reg ||
+      (s4_int_reg[W-1:BYTE_W-1] != {(W - BYTE_W + 1) {1'b0}}) ||
+      ((s4_int_reg[BYTE_W-2:0] == INT8_MAX[BYTE_W-2:0]) && s4_int_up);
+  wire s4_fp_below = s4_int_over_reg || (s4_int_reg[W-1:BYTE_W] != {(W - BYTE_W) {1'b0}}) ||
+      (s4_int_reg[BYTE_W-1] && ((s4_int_reg[BYTE_W-2:0] != {(BYTE_W - 1) {1'b0}}) || s4_int_up));
   wire s4_fp_limit = s4_sign_reg ? s4_fp_below : s4_fp_above;
-  wire s4_int_below = s4_value_reg[W-1] && (s4_value_reg[W-2:7] != {(W - 8) {1'b1}});
-  wire s4_int_above = !s4_value_reg[W-1] && (s4_value_reg[W-2:7] != {(W - 8) {1'b0}});
-  wire [7:0] s4_int8_fp = s4_nan_reg ? 8'd0 : s4_fp_limit ? (s4_sign_reg ? 8'h80 : 8'h7F) :
-      s4_int_rounded[7:0];
-  wire [7:0] s4_int8_int = s4_int_below ? 8'h80 : s4_int_above ? 8'h7F : s4_value_reg[7:0];
-  wire [7:0] s4_int8 = s4_fp_reg ? s4_int8_fp : s4_int8_int;
+  wire s4_int_below = s4_value_reg[W-1] && (s4_value_reg[W-2:BYTE_W-1] != {(W - BYTE_W) {1'b1}});
+  wire s4_int_above = !s4_value_reg[W-1] && (s4_value_reg[W-2:BYTE_W-1] != {(W - BYTE_W) {1'b0}});
+  wire [BYTE_W-1:0] s4_int8_fp = s4_nan_reg ? {BYTE_W{1'b0}} :
+      s4_fp_limit ? (s4_sign_reg ? INT8_MIN : INT8_MAX) : s4_int_rounded[BYTE_W-1:0];
+  wire [BYTE_W-1:0] s4_int8_int = s4_int_below ? INT8_MIN : s4_int_above ? INT8_MAX :
+      s4_value_reg[BYTE_W-1:0];
+  wire [BYTE_W-1:0] s4_int8 = s4_fp_reg ? s4_int8_fp : s4_int8_int;
 
-  wire s4_bf16_up = s4_value_reg[15] && ((|s4_value_reg[14:0]) || s4_value_reg[16]);
-  wire [15:0] s4_bf16 = s4_nan_reg ? `BMX_BF16_QNAN : (s4_value_reg[31:16] + {15'd0, s4_bf16_up});
+  wire s4_bf16_up = s4_value_reg[HALF_W-1] && ((|s4_value_reg[HALF_W-2:0]) || s4_value_reg[HALF_W]);
+  wire [HALF_W-1:0] s4_bf16 = s4_nan_reg ? `BMX_BF16_QNAN :
+      (s4_value_reg[W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, s4_bf16_up});
 
   wire s4_e4m3_up = s4_e4m3_guard_reg && (s4_e4m3_sticky_reg || s4_e4m3_reg[0]);
-  wire [7:0] s4_e4m3_sum = {1'b0, s4_e4m3_reg} + {7'd0, s4_e4m3_up};
-  wire [  6:0] s4_e4m3_mag = (s4_e4m3_over_reg || (s4_e4m3_sum > {1'b0, E4M3_MAX})) ? E4M3_MAX :
-      s4_e4m3_sum[6:0];
-  wire [7:0] s4_e4m3 = s4_nan_reg ? `BMX_E4M3_QNAN : {s4_sign_reg, s4_e4m3_mag};
+  wire [E4M3_MAG_W:0] s4_e4m3_sum = {1'b0, s4_e4m3_reg} + {{E4M3_MAG_W{1'b0}}, s4_e4m3_up};
+  wire [E4M3_MAG_W-1:0] s4_e4m3_mag = (s4_e4m3_over_reg || (s4_e4m3_sum > {1'b0, E4M3_MAX})) ?
+      E4M3_MAX : s4_e4m3_sum[E4M3_MAG_W-1:0];
+  wire [BYTE_W-1:0] s4_e4m3 = s4_nan_reg ? `BMX_E4M3_QNAN : {s4_sign_reg, s4_e4m3_mag};
 
   wire s4_relu_zero = s4_relu_reg && s4_sign_reg && !s4_nan_reg;
 
@@ -351,10 +385,10 @@ module bmx_epi_convert (
       s5_value_reg <= {W{1'b0}};
     end else begin
       case (s4_fmt_reg)
-        `BMX_OUT_BF16: s5_value_reg <= {16'd0, s4_bf16};
-        `BMX_OUT_E4M3: s5_value_reg <= {24'd0, s4_e4m3};
+        `BMX_OUT_BF16: s5_value_reg <= {{(W - HALF_W) {1'b0}}, s4_bf16};
+        `BMX_OUT_E4M3: s5_value_reg <= {{(W - BYTE_W) {1'b0}}, s4_e4m3};
         `BMX_OUT_INT32: s5_value_reg <= s4_fp_reg ? s4_int_value : s4_value_reg;
-        `BMX_OUT_INT8: s5_value_reg <= {24'd0, s4_int8};
+        `BMX_OUT_INT8: s5_value_reg <= {{(W - BYTE_W) {1'b0}}, s4_int8};
         default: s5_value_reg <= s4_value_reg;
       endcase
     end

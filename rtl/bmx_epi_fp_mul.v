@@ -11,63 +11,70 @@ module bmx_epi_fp_mul (
 
   localparam W = `BMX_ACC_W;
   localparam FRAC_W = 23;
-  localparam SIG_W = 24;
-  localparam HALF_W = 12;
+  localparam SIG_W = FRAC_W + 1;
+  localparam HALF_W = SIG_W / 2;
   localparam PART_W = SIG_W + HALF_W;
   localparam PROD_W = 2 * SIG_W;
-  localparam EXP_W = 10;
-  localparam LEAD_W = 6;
-  localparam [7:0] EXP_ONES = 8'hFF;
-  localparam [EXP_W-1:0] EXP_OFFSET = 10'd126;
-  localparam [EXP_W-1:0] EXP_TOP = 10'd254;
+  localparam FIELD_W = W - 1 - FRAC_W;
+  localparam EXP_W = FIELD_W + 2;
+  localparam LEAD_W = $clog2(PROD_W);
+  localparam [FIELD_W-1:0] FIELD_ZERO = 0;
+  localparam [FIELD_W-1:0] FIELD_ONE = 1;
+  localparam [FIELD_W-1:0] EXP_ONES = {FIELD_W{1'b1}};
+  localparam [EXP_W-1:0] EXP_OFFSET = 126;
+  localparam [EXP_W-1:0] EXP_TOP = 254;
+  localparam [EXP_W-1:0] EXP_ONE = 1;
+  localparam [LEAD_W-1:0] LEAD_NONE = SIG_W;
+  localparam [LEAD_W-1:0] LEAD_MAX = SIG_W - 1;
+  localparam [LEAD_W-1:0] SHIFT_MAX = PROD_W;
 
   // stage 1: classify, exponent sum, partial products, leading zeros of the
   // significands
-  reg               s1_sign_reg;
-  reg               s1_nan_reg;
-  reg               s1_inf_reg;
-  reg  [ EXP_W-1:0] s1_exp_reg;
-  reg  [LEAD_W-1:0] s1_lead_reg;
-  reg  [PART_W-1:0] s1_low_reg;
-  reg  [PART_W-1:0] s1_high_reg;
+  reg                s1_sign_reg;
+  reg                s1_nan_reg;
+  reg                s1_inf_reg;
+  reg  [  EXP_W-1:0] s1_exp_reg;
+  reg  [ LEAD_W-1:0] s1_lead_reg;
+  reg  [ PART_W-1:0] s1_low_reg;
+  reg  [ PART_W-1:0] s1_high_reg;
 
-  wire [       7:0] a_exp = in_a[W-2-:8];
-  wire [       7:0] b_exp = in_b[W-2-:8];
-  wire              a_nan = (a_exp == EXP_ONES) && (|in_a[FRAC_W-1:0]);
-  wire              b_nan = (b_exp == EXP_ONES) && (|in_b[FRAC_W-1:0]);
-  wire              a_inf = (a_exp == EXP_ONES) && !(|in_a[FRAC_W-1:0]);
-  wire              b_inf = (b_exp == EXP_ONES) && !(|in_b[FRAC_W-1:0]);
-  wire              a_zero = (in_a[W-2:0] == {(W - 1) {1'b0}});
-  wire              b_zero = (in_b[W-2:0] == {(W - 1) {1'b0}});
-  wire [ SIG_W-1:0] a_sig = {(a_exp != 8'd0), in_a[FRAC_W-1:0]};
-  wire [ SIG_W-1:0] b_sig = {(b_exp != 8'd0), in_b[FRAC_W-1:0]};
-  wire [       7:0] a_exp_eff = (a_exp == 8'd0) ? 8'd1 : a_exp;
-  wire [       7:0] b_exp_eff = (b_exp == 8'd0) ? 8'd1 : b_exp;
+  wire [FIELD_W-1:0] a_exp = in_a[W-2-:FIELD_W];
+  wire [FIELD_W-1:0] b_exp = in_b[W-2-:FIELD_W];
+  wire               a_nan = (a_exp == EXP_ONES) && (|in_a[FRAC_W-1:0]);
+  wire               b_nan = (b_exp == EXP_ONES) && (|in_b[FRAC_W-1:0]);
+  wire               a_inf = (a_exp == EXP_ONES) && !(|in_a[FRAC_W-1:0]);
+  wire               b_inf = (b_exp == EXP_ONES) && !(|in_b[FRAC_W-1:0]);
+  wire               a_zero = (in_a[W-2:0] == {(W - 1) {1'b0}});
+  wire               b_zero = (in_b[W-2:0] == {(W - 1) {1'b0}});
+  wire [  SIG_W-1:0] a_sig = {(a_exp != FIELD_ZERO), in_a[FRAC_W-1:0]};
+  wire [  SIG_W-1:0] b_sig = {(b_exp != FIELD_ZERO), in_b[FRAC_W-1:0]};
+  wire [FIELD_W-1:0] a_exp_eff = (a_exp == FIELD_ZERO) ? FIELD_ONE : a_exp;
+  wire [FIELD_W-1:0] b_exp_eff = (b_exp == FIELD_ZERO) ? FIELD_ONE : b_exp;
 
-  reg  [LEAD_W-1:0] a_lead;
-  reg  [LEAD_W-1:0] b_lead;
+  reg  [ LEAD_W-1:0] a_lead;
+  reg  [ LEAD_W-1:0] b_lead;
 
   always @(*) begin : lead_logic
     integer z;
-    a_lead = 6'd24;
-    b_lead = 6'd24;
+    a_lead = LEAD_NONE;
+    b_lead = LEAD_NONE;
     for (z = 0; z < SIG_W; z = z + 1) begin
       if (a_sig[z]) begin
-        a_lead = 6'd23 - z[LEAD_W-1:0];
+        a_lead = LEAD_MAX - z[LEAD_W-1:0];
       end
       if (b_sig[z]) begin
-        b_lead = 6'd23 - z[LEAD_W-1:0];
+        b_lead = LEAD_MAX - z[LEAD_W-1:0];
       end
     end
   end
 
   always @(posedge clk) begin
     s1_sign_reg <= in_a[W-1] ^ in_b[W-1];
-    s1_nan_reg  <= a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
-    s1_inf_reg  <= a_inf || b_inf;
-    s1_exp_reg  <= {2'd0, a_exp_eff} + {2'd0, b_exp_eff};
+    s1_nan_reg <= a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
+    s1_inf_reg <= a_inf || b_inf;
+    s1_exp_reg <= {{(EXP_W - FIELD_W) {1'b0}}, a_exp_eff} + {{(EXP_W - FIELD_W) {1'b0}}, b_exp_eff};
     s1_lead_reg <= a_lead + b_lead;
-    s1_low_reg  <= a_sig * b_sig[HALF_W-1:0];
+    s1_low_reg <= a_sig * b_sig[HALF_W-1:0];
     s1_high_reg <= a_sig * b_sig[SIG_W-1:HALF_W];
   end
 
@@ -83,7 +90,7 @@ module bmx_epi_fp_mul (
     s2_sign_reg    <= s1_sign_reg;
     s2_nan_reg     <= s1_nan_reg;
     s2_inf_reg     <= s1_inf_reg;
-    s2_exp_reg     <= s1_exp_reg - EXP_OFFSET - {4'd0, s1_lead_reg};
+    s2_exp_reg     <= s1_exp_reg - EXP_OFFSET - {{(EXP_W - LEAD_W) {1'b0}}, s1_lead_reg};
     s2_lead_reg    <= s1_lead_reg;
     s2_product_reg <= {{HALF_W{1'b0}}, s1_low_reg} + {s1_high_reg, {HALF_W{1'b0}}};
   end
@@ -112,7 +119,7 @@ module bmx_epi_fp_mul (
   wire              s2_over_low = !s2_exp_low[EXP_W-1] && (s2_exp_low > EXP_TOP);
   wire [ EXP_W-1:0] s2_exp = s2_top ? s2_exp_high : s2_exp_low;
   wire              s2_subnormal = s2_top ? s2_sub_high : s2_sub_low;
-  wire [ EXP_W-1:0] s2_shift = s2_top ? (10'd1 - s2_exp_high) : (10'd1 - s2_exp_low);
+  wire [ EXP_W-1:0] s2_shift = s2_top ? (EXP_ONE - s2_exp_high) : (EXP_ONE - s2_exp_low);
 
   always @(posedge clk) begin
     s3_sign_reg  <= s2_sign_reg;
@@ -128,17 +135,20 @@ module bmx_epi_fp_mul (
   // stage 4: denormalize, round to nearest even, pack
   reg [W-1:0] s4_value_reg;
 
-  wire [5:0] s3_shift = (s3_shift_reg > 10'd48) ? 6'd48 : s3_shift_reg[5:0];
+  wire [LEAD_W-1:0] s3_shift = (s3_shift_reg > {{(EXP_W - LEAD_W) {1'b0}}, SHIFT_MAX}) ? SHIFT_MAX :
+      s3_shift_reg[LEAD_W-1:0];
   wire [PROD_W-1:0] s3_shifted = s3_norm_reg >> s3_shift;
   wire [PROD_W-1:0] s3_lost = s3_norm_reg & ~({PROD_W{1'b1}} << s3_shift);
   wire [SIG_W-1:0] s3_mant = s3_shifted[PROD_W-1-:SIG_W];
   wire s3_guard = s3_shifted[FRAC_W];
   wire s3_sticky = (|s3_shifted[FRAC_W-1:0]) || (|s3_lost);
   wire s3_up = s3_guard && (s3_sticky || s3_mant[0]);
-  wire [7:0] s3_exp_field = (s3_exp_reg == {EXP_W{1'b0}}) ? 8'd0 : (s3_exp_reg[7:0] - 8'd1);
+  wire [FIELD_W-1:0] s3_exp_field = (s3_exp_reg == {EXP_W{1'b0}}) ? FIELD_ZERO :
+      (s3_exp_reg[FIELD_W-1:0] - FIELD_ONE);
 
   // the hidden bit carries into the exponent field, and so does a rounding carry
-  wire [W-2:0] s3_packed = {s3_exp_field, {FRAC_W{1'b0}}} + {7'd0, s3_mant} + {30'd0, s3_up};
+  wire [W-2:0] s3_packed = {s3_exp_field, {FRAC_W{1'b0}}} + {{(W - 1 - SIG_W) {1'b0}}, s3_mant} +
+      {{(W - 2) {1'b0}}, s3_up};
 
   always @(posedge clk) begin
     if (s3_nan_reg) begin

@@ -26,6 +26,7 @@
 `define BMX_BEAT_BYTES 32
 `define BMX_BEAT_OFFSET_W 5
 `define BMX_BYTES_W 13
+`define BMX_PAGE_W 12
 `define BMX_REQ_BEATS_W 8
 `define BMX_BURST_LEN_W 4
 `define BMX_RESP_W 2
@@ -94,6 +95,14 @@
 // epilogue staging buffer and c rows
 `define BMX_STAGE_AW 8
 `define BMX_ROW_BEATS_W 7
+`define BMX_CIN_AW 8
+`define BMX_VEC_AW 6
+
+// output element size, log2 of its bytes
+`define BMX_SIZE_W 2
+`define BMX_SIZE_BYTE 2'd0
+`define BMX_SIZE_HALF 2'd1
+`define BMX_SIZE_WORD 2'd2
 
 // input formats (descriptor control bits 2:0)
 `define BMX_IN_FMT_W 3
