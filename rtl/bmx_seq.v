@@ -106,21 +106,30 @@ module bmx_seq (
     input wire epi_idle
 );
 
-  localparam [1:0] SEQ_RUN = 2'd0;
-  localparam [1:0] SEQ_DRAIN = 2'd1;
-  localparam [1:0] SEQ_FLUSH = 2'd2;
-  localparam [1:0] SEQ_REPORT = 2'd3;
+  localparam STATE_W = 2;
+  localparam [STATE_W-1:0] SEQ_RUN = 0;
+  localparam [STATE_W-1:0] SEQ_DRAIN = 1;
+  localparam [STATE_W-1:0] SEQ_FLUSH = 2;
+  localparam [STATE_W-1:0] SEQ_REPORT = 3;
 
   localparam JOBS = `BMX_JOBS;
   localparam JOB_W = `BMX_JOB_W;
   localparam COUNT_W = JOB_W + 1;
   localparam STORES_W = 6;
   localparam QUIET_W = 3;
-  localparam [QUIET_W-1:0] QUIET_CYCLES = 3'd5;
+  localparam [QUIET_W-1:0] QUIET_CYCLES = 5;
+  localparam TAIL_W = `BMX_ROW_W;
+  localparam TILES_W = `BMX_TILES_W;
+  localparam BLOCK_W = `BMX_BLOCK_W;
+  localparam KP_W = `BMX_KP_W;
+  localparam WORDS_W = `BMX_BANK_AW;
+  localparam ERR_W = `BMX_ERR_W;
+  localparam RESP_W = `BMX_RESP_W;
+  localparam RECORDS_W = 2;
 
   // sequencer state
-  reg  [                  1:0] state_reg;
-  reg  [                  1:0] state_next;
+  reg  [          STATE_W-1:0] state_reg;
+  reg  [          STATE_W-1:0] state_next;
 
   // job tags, allocated in turn
   reg  [            JOB_W-1:0] head_reg;
@@ -137,15 +146,15 @@ module bmx_seq (
   reg  [             JOBS-1:0] tag_walked_next;
 
   // job table
-  reg  [                  4:0] job_m_reg                           [0:JOBS-1];
-  reg  [                  4:0] job_n_reg                           [0:JOBS-1];
+  reg  [           TAIL_W-1:0] job_m_reg                           [0:JOBS-1];
+  reg  [           TAIL_W-1:0] job_n_reg                           [0:JOBS-1];
   reg  [       `BMX_DIM_W-1:0] job_k_reg                           [0:JOBS-1];
-  reg  [                 11:0] job_mt_reg                          [0:JOBS-1];
-  reg  [                 11:0] job_nt_reg                          [0:JOBS-1];
-  reg  [                  4:0] job_bm_reg                          [0:JOBS-1];
-  reg  [                  4:0] job_bn_reg                          [0:JOBS-1];
-  reg  [                  8:0] job_kp_reg                          [0:JOBS-1];
-  reg  [                  7:0] job_a_words_reg                     [0:JOBS-1];
+  reg  [          TILES_W-1:0] job_mt_reg                          [0:JOBS-1];
+  reg  [          TILES_W-1:0] job_nt_reg                          [0:JOBS-1];
+  reg  [          BLOCK_W-1:0] job_bm_reg                          [0:JOBS-1];
+  reg  [          BLOCK_W-1:0] job_bn_reg                          [0:JOBS-1];
+  reg  [             KP_W-1:0] job_kp_reg                          [0:JOBS-1];
+  reg  [          WORDS_W-1:0] job_a_words_reg                     [0:JOBS-1];
   reg  [             JOBS-1:0] job_mx_reg;
   reg  [             JOBS-1:0] job_trans_a_reg;
   reg  [             JOBS-1:0] job_trans_b_reg;
@@ -160,18 +169,18 @@ module bmx_seq (
   reg  [             JOBS-1:0] finished_next;
 
   // job order and errors
-  reg  [                  1:0] records_reg;
-  reg  [                  1:0] records_next;
+  reg  [        RECORDS_W-1:0] records_reg;
+  reg  [        RECORDS_W-1:0] records_next;
   reg  [             JOBS-1:0] poison_reg;
   reg  [             JOBS-1:0] poison_next;
   reg                          fail_valid_reg;
   reg                          fail_valid_next;
   reg  [            JOB_W-1:0] fail_job_reg;
   reg  [            JOB_W-1:0] fail_job_next;
-  reg  [                  7:0] fail_code_reg;
-  reg  [                  7:0] fail_code_next;
-  reg  [                  1:0] fail_resp_reg;
-  reg  [                  1:0] fail_resp_next;
+  reg  [            ERR_W-1:0] fail_code_reg;
+  reg  [            ERR_W-1:0] fail_code_next;
+  reg  [           RESP_W-1:0] fail_resp_reg;
+  reg  [           RESP_W-1:0] fail_resp_next;
   reg                          abort_reg;
   reg                          abort_next;
   reg  [          QUIET_W-1:0] quiet_reg;
@@ -193,12 +202,12 @@ module bmx_seq (
   // sub-unit wires
   wire                         shape_valid;
   wire [            JOB_W-1:0] shape_job;
-  wire [                 11:0] shape_mt;
-  wire [                 11:0] shape_nt;
-  wire [                  4:0] shape_bm;
-  wire [                  4:0] shape_bn;
-  wire [                  8:0] shape_kp;
-  wire [                  7:0] shape_a_words;
+  wire [          TILES_W-1:0] shape_mt;
+  wire [          TILES_W-1:0] shape_nt;
+  wire [          BLOCK_W-1:0] shape_bm;
+  wire [          BLOCK_W-1:0] shape_bn;
+  wire [             KP_W-1:0] shape_kp;
+  wire [          WORDS_W-1:0] shape_a_words;
   wire                         shape_busy;
 
   wire [            JOB_W-1:0] walk_job;
@@ -257,18 +266,18 @@ module bmx_seq (
   wire done_good = done_fire && (state_reg != SEQ_REPORT);
 
   // C gate and fence: the head job once every good record is back
-  wire gate_open = (records_reg == 2'd0);
+  wire gate_open = (records_reg == {RECORDS_W{1'b0}});
 
   // errors by read destination
-  wire rdone_error = rdone_valid && rdone_resp[1] && (rdone_dest != `BMX_DEST_DESC)
+  wire rdone_error = rdone_valid && rdone_resp[`BMX_RESP_ERROR_BIT] && (rdone_dest != `BMX_DEST_DESC)
                      && tag_valid_reg[rdone_job];
-  wire wdone_error = wdone_valid && wdone_resp[1] && tag_valid_reg[wdone_job];
+  wire wdone_error = wdone_valid && wdone_resp[`BMX_RESP_ERROR_BIT] && tag_valid_reg[wdone_job];
 
   // an error response in the cycle that clears wr_pending must not let the job
   // finish, because its poison only rises in the next cycle
   wire head_finished = tag_valid_reg[head_reg] && finished_reg[head_reg] && !poison_reg[head_reg]
                        && !wr_pending[head_reg] && !(wdone_error && (wdone_job == head_reg));
-  reg [7:0] rdone_code;
+  reg [ERR_W-1:0] rdone_code;
 
   always @(*) begin
     case (rdone_dest)
@@ -364,8 +373,8 @@ module bmx_seq (
   // job table
   always @(posedge clk) begin
     if (accept) begin
-      job_m_reg[tail_reg]       <= desc_m[4:0];
-      job_n_reg[tail_reg]       <= desc_n[4:0];
+      job_m_reg[tail_reg]       <= desc_m[TAIL_W-1:0];
+      job_n_reg[tail_reg]       <= desc_n[TAIL_W-1:0];
       job_k_reg[tail_reg]       <= job_desc[`BMX_DESC_K];
       job_mx_reg[tail_reg]      <= (job_desc[`BMX_CTL_IN_FMT] == `BMX_IN_MXFP4);
       job_trans_a_reg[tail_reg] <= job_desc[`BMX_CTL_TRANS_A];
@@ -460,19 +469,19 @@ module bmx_seq (
   // good records owed by the host; an extra rec_ok (error record) is ignored
   always @(*) begin
     records_next = records_reg;
-    if (done_good && !(rec_ok && (records_reg != 2'd0))) begin
-      records_next = records_reg + 2'd1;
-    end else if (!done_good && rec_ok && (records_reg != 2'd0)) begin
-      records_next = records_reg - 2'd1;
+    if (done_good && !(rec_ok && (records_reg != {RECORDS_W{1'b0}}))) begin
+      records_next = records_reg + 1'b1;
+    end else if (!done_good && rec_ok && (records_reg != {RECORDS_W{1'b0}})) begin
+      records_next = records_reg - 1'b1;
     end
     if (flushing && abort_reg) begin
-      records_next = 2'd0;
+      records_next = {RECORDS_W{1'b0}};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      records_reg <= 2'd0;
+      records_reg <= {RECORDS_W{1'b0}};
     end else begin
       records_reg <= records_next;
     end

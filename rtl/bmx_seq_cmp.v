@@ -67,64 +67,62 @@ module bmx_seq_cmp (
     input wire [`BMX_SLOTS-1:0] slot_free_mask
 );
 
-  localparam [1:0] HALF_LOADED = 2'd2;
-  localparam [1:0] HALF_COMPUTING = 2'd3;
-
-  localparam [1:0] SLOT_FREE = 2'd0;
-  localparam [1:0] SLOT_ACCUMULATING = 2'd1;
-  localparam [1:0] SLOT_DONE = 2'd2;
-  localparam [1:0] SLOT_DRAINING = 2'd3;
-
-  localparam [5:0] FULL_TILE = 6'd32;
+  localparam TILE_W = `BMX_TILE_W;
+  localparam TILE_IDX_W = `BMX_TILE_IDX_W;
+  localparam BLOCK_W = `BMX_BLOCK_W;
+  localparam VALID_W = `BMX_VALID_W;
+  localparam PITCH_W = `BMX_PITCH_W;
+  localparam SLOT_STATE_W = `BMX_SLOT_STATE_W;
+  localparam [VALID_W-1:0] FULL_TILE = `BMX_ROWS;
 
   // walker position inside the panel
   reg half_reg;
   reg started_reg;
-  reg [3:0] ti_reg;
-  reg [3:0] tj_reg;
+  reg [TILE_W-1:0] ti_reg;
+  reg [TILE_W-1:0] tj_reg;
   reg [`BMX_SLOT_W-1:0] slot_reg;
   reg [`BMX_SLOT_W-1:0] row_slot0_reg;
 
   // slot table
-  reg [1:0] slot_state_reg[0:`BMX_SLOTS-1];
-  reg [1:0] slot_state_next[0:`BMX_SLOTS-1];
+  reg [SLOT_STATE_W-1:0] slot_state_reg[0:`BMX_SLOTS-1];
+  reg [SLOT_STATE_W-1:0] slot_state_next[0:`BMX_SLOTS-1];
 
   // command register
   reg out_valid_reg;
   reg out_valid_next;
   reg [`BMX_JOB_W-1:0] out_job_reg;
   reg out_half_reg;
-  reg [3:0] out_ti_reg;
-  reg [3:0] out_tj_reg;
-  reg [3:0] out_groups_reg;
-  reg [5:0] out_kv_last_reg;
-  reg [5:0] out_mv_reg;
-  reg [5:0] out_nv_reg;
+  reg [TILE_W-1:0] out_ti_reg;
+  reg [TILE_W-1:0] out_tj_reg;
+  reg [`BMX_GROUPS_W-1:0] out_groups_reg;
+  reg [VALID_W-1:0] out_kv_last_reg;
+  reg [VALID_W-1:0] out_mv_reg;
+  reg [VALID_W-1:0] out_nv_reg;
   reg [`BMX_SLOT_W-1:0] out_slot_reg;
   reg out_first_reg;
   reg out_last_reg;
   reg out_release_reg;
-  reg [4:0] out_a_pitch_reg;
-  reg [4:0] out_b_pitch_reg;
+  reg [PITCH_W-1:0] out_a_pitch_reg;
+  reg [PITCH_W-1:0] out_b_pitch_reg;
   reg [`BMX_BANK_AW-1:0] out_b_base_reg;
   reg out_row_end_reg;
   reg [`BMX_SLOT_W-1:0] out_row_slot0_reg;
-  reg [4:0] out_row_bn_reg;
+  reg [BLOCK_W-1:0] out_row_bn_reg;
   reg [`BMX_TILE_IDX_W-1:0] out_row_tm_reg;
   reg [`BMX_TILE_IDX_W-1:0] out_row_tn0_reg;
   reg out_row_job_end_reg;
 
-  wire last_col = ({1'b0, tj_reg} + 5'd1 == view_bn);
-  wire last_row = ({1'b0, ti_reg} + 5'd1 == view_bm);
+  wire last_col = ({{(BLOCK_W - TILE_W) {1'b0}}, tj_reg} + 1'b1 == view_bn);
+  wire last_row = ({{(BLOCK_W - TILE_W) {1'b0}}, ti_reg} + 1'b1 == view_bm);
   wire release_half = last_col && last_row;
-  wire [5:0] mv = (view_edge_row && last_row) ? view_mv_edge : FULL_TILE;
-  wire [5:0] nv = (view_edge_col && last_col) ? view_nv_edge : FULL_TILE;
+  wire [VALID_W-1:0] mv = (view_edge_row && last_row) ? view_mv_edge : FULL_TILE;
+  wire [VALID_W-1:0] nv = (view_edge_col && last_col) ? view_nv_edge : FULL_TILE;
 
   // a panel starts once loaded, or in the cycle its last completion is counted,
   // and a first panel only on a free slot
-  wire half_ready = started_reg ? (view_state == HALF_COMPUTING)
-                                : ((view_state == HALF_LOADED) || view_loaded);
-  wire slot_ready = !view_first || (slot_state_reg[slot_reg] == SLOT_FREE);
+  wire half_ready = started_reg ? (view_state == `BMX_HALF_COMPUTING)
+                                : ((view_state == `BMX_HALF_LOADED) || view_loaded);
+  wire slot_ready = !view_first || (slot_state_reg[slot_reg] == `BMX_SLOT_FREE);
   wire out_free = !out_valid_reg || cmp_ready;
   wire build = half_ready && slot_ready && !poison[view_job] && out_free && !flush;
 
@@ -133,16 +131,16 @@ module bmx_seq_cmp (
     if (!rst_n || flush) begin
       half_reg      <= 1'b0;
       started_reg   <= 1'b0;
-      ti_reg        <= 4'd0;
-      tj_reg        <= 4'd0;
+      ti_reg        <= {TILE_W{1'b0}};
+      tj_reg        <= {TILE_W{1'b0}};
       slot_reg      <= {`BMX_SLOT_W{1'b0}};
       row_slot0_reg <= {`BMX_SLOT_W{1'b0}};
     end else if (build) begin
       if (release_half) begin
         half_reg      <= ~half_reg;
         started_reg   <= 1'b0;
-        ti_reg        <= 4'd0;
-        tj_reg        <= 4'd0;
+        ti_reg        <= {TILE_W{1'b0}};
+        tj_reg        <= {TILE_W{1'b0}};
         slot_reg      <= {`BMX_SLOT_W{1'b0}};
         row_slot0_reg <= {`BMX_SLOT_W{1'b0}};
       end else begin
@@ -150,7 +148,7 @@ module bmx_seq_cmp (
         slot_reg    <= slot_reg + 1'b1;
         if (last_col) begin
           ti_reg        <= ti_reg + 1'b1;
-          tj_reg        <= 4'd0;
+          tj_reg        <= {TILE_W{1'b0}};
           row_slot0_reg <= slot_reg + 1'b1;
         end else begin
           tj_reg <= tj_reg + 1'b1;
@@ -165,13 +163,13 @@ module bmx_seq_cmp (
     for (s = 0; s < `BMX_SLOTS; s = s + 1) begin
       slot_state_next[s] = slot_state_reg[s];
       if (build && (slot_reg == s[`BMX_SLOT_W-1:0])) begin
-        slot_state_next[s] = view_last ? SLOT_DONE : SLOT_ACCUMULATING;
+        slot_state_next[s] = view_last ? `BMX_SLOT_DONE : `BMX_SLOT_ACCUMULATING;
       end
       if (slot_drain_valid && slot_drain_mask[s]) begin
-        slot_state_next[s] = SLOT_DRAINING;
+        slot_state_next[s] = `BMX_SLOT_DRAINING;
       end
       if (slot_free_valid && slot_free_mask[s]) begin
-        slot_state_next[s] = SLOT_FREE;
+        slot_state_next[s] = `BMX_SLOT_FREE;
       end
     end
   end
@@ -180,7 +178,7 @@ module bmx_seq_cmp (
     integer s;
     for (s = 0; s < `BMX_SLOTS; s = s + 1) begin
       if (!rst_n || flush) begin
-        slot_state_reg[s] <= SLOT_FREE;
+        slot_state_reg[s] <= `BMX_SLOT_FREE;
       end else begin
         slot_state_reg[s] <= slot_state_next[s];
       end
@@ -225,7 +223,7 @@ module bmx_seq_cmp (
       out_row_end_reg     <= view_last && last_col;
       out_row_slot0_reg   <= row_slot0_reg;
       out_row_bn_reg      <= view_bn;
-      out_row_tm_reg      <= view_tm0 + {7'd0, ti_reg};
+      out_row_tm_reg      <= view_tm0 + {{(TILE_IDX_W - TILE_W) {1'b0}}, ti_reg};
       out_row_tn0_reg     <= view_tn0;
       out_row_job_end_reg <= view_job_end && last_row;
     end
@@ -259,7 +257,7 @@ module bmx_seq_cmp (
   assign row_mv      = out_mv_reg;
   assign row_tm      = out_row_tm_reg;
   assign row_tn0     = out_row_tn0_reg;
-  assign row_first   = (out_ti_reg == 4'd0);
+  assign row_first   = (out_ti_reg == {TILE_W{1'b0}});
   assign row_job_end = out_row_job_end_reg;
 
 endmodule

@@ -51,8 +51,9 @@ module bmx_seq_drain (
     output wire [`BMX_SLOTS-1:0] slot_free_mask
 );
 
-  localparam ROW_W = `BMX_JOB_W + `BMX_SLOT_W + 5 + 6 + 2 * `BMX_TILE_IDX_W + 2;
+  localparam ROW_W = `BMX_JOB_W + `BMX_SLOT_W + `BMX_BLOCK_W + `BMX_VALID_W + 2 * `BMX_TILE_IDX_W + 2;
   localparam QUEUE_DEPTH = `BMX_SLOTS;
+  localparam [`BMX_BLOCK_W-1:0] BLOCK_TILES = `BMX_SLOTS;
   localparam QUEUE_PTR_W = `BMX_SLOT_W;
 
   // queue status, read by the bound checker only
@@ -69,8 +70,8 @@ module bmx_seq_drain (
   wire [          ROW_W-1:0] pend_data;
   wire [     `BMX_JOB_W-1:0] head_job;
   wire [    `BMX_SLOT_W-1:0] head_slot0;
-  wire [                4:0] head_bn;
-  wire [                5:0] head_mv;
+  wire [   `BMX_BLOCK_W-1:0] head_bn;
+  wire [   `BMX_VALID_W-1:0] head_mv;
   wire [`BMX_TILE_IDX_W-1:0] head_tm;
   wire [`BMX_TILE_IDX_W-1:0] head_tn0;
   wire                       head_first;
@@ -146,7 +147,7 @@ module bmx_seq_drain (
   end
 
   // slots of the head row
-  wire [`BMX_SLOTS-1:0] row_ones = {`BMX_SLOTS{1'b1}} >> (5'd16 - head_bn);
+  wire [`BMX_SLOTS-1:0] row_ones = {`BMX_SLOTS{1'b1}} >> (BLOCK_TILES - head_bn);
   wire [`BMX_SLOTS-1:0] head_mask = row_ones << head_slot0;
 
   bmx_fifo #(

@@ -83,14 +83,29 @@ module bmx_seq_load (
     input wire half_free_id
 );
 
-  localparam [1:0] HALF_FREE = 2'd0;
-  localparam [1:0] HALF_LOADING = 2'd1;
-  localparam [1:0] HALF_LOADED = 2'd2;
-  localparam [1:0] HALF_COMPUTING = 2'd3;
-
-  localparam TILES_W = 12;
-  localparam COUNT_W = 11;
-  localparam KINDS = 4;
+  localparam TILES_W = `BMX_TILES_W;
+  localparam TILE_IDX_W = `BMX_TILE_IDX_W;
+  localparam DIM_W = `BMX_DIM_W;
+  localparam BLOCK_W = `BMX_BLOCK_W;
+  localparam KP_W = `BMX_KP_W;
+  localparam ROW_W = `BMX_ROW_W;
+  localparam VALID_W = `BMX_VALID_W;
+  localparam GROUPS_W = `BMX_GROUPS_W;
+  localparam PITCH_W = `BMX_PITCH_W;
+  localparam WORDS_W = `BMX_BANK_AW;
+  localparam STATE_W = `BMX_HALF_STATE_W;
+  localparam KIND_W = `BMX_KIND_W;
+  localparam COUNT_W = `BMX_ISSUE_W;
+  localparam KINDS = 1 << KIND_W;
+  localparam GROUP_SHIFT = $clog2(`BMX_GROUP);
+  localparam PAIR_SHIFT = GROUP_SHIFT + 1;
+  localparam PAIRS_W = KP_W - PAIR_SHIFT;
+  localparam SPAD_HALF_BIT = `BMX_HALF_BANK_W + `BMX_BANK_AW;
+  localparam SCALE_HALF_BIT = `BMX_SCALE_WORD_W;
+  localparam [VALID_W-1:0] FULL_TILE = `BMX_ROWS;
+  localparam [VALID_W-1:0] FULL_GROUP = `BMX_GROUP;
+  localparam [KINDS-1:0] KINDS_MX = {KINDS{1'b1}};
+  localparam [KINDS-1:0] KINDS_PLAIN = (1 << `BMX_LD_A) | (1 << `BMX_LD_B);
 
   // walker position: next panel in loop order
   reg pos_valid_reg;
@@ -117,17 +132,17 @@ module bmx_seq_load (
   reg [`BMX_TILE_IDX_W-1:0] stage_tm0_reg;
   reg [`BMX_TILE_IDX_W-1:0] stage_tn0_reg;
   reg [`BMX_DIM_W-1:0] stage_k0_reg;
-  reg [4:0] stage_bm_reg;
-  reg [4:0] stage_bn_reg;
-  reg [8:0] stage_kv_reg;
+  reg [BLOCK_W-1:0] stage_bm_reg;
+  reg [BLOCK_W-1:0] stage_bn_reg;
+  reg [KP_W-1:0] stage_kv_reg;
   reg stage_first_reg;
   reg stage_last_reg;
   reg stage_edge_row_reg;
   reg stage_edge_col_reg;
   reg stage_job_end_reg;
-  reg [5:0] stage_mv_edge_reg;
-  reg [5:0] stage_nv_edge_reg;
-  reg [7:0] stage_a_words_reg;
+  reg [VALID_W-1:0] stage_mv_edge_reg;
+  reg [VALID_W-1:0] stage_nv_edge_reg;
+  reg [WORDS_W-1:0] stage_a_words_reg;
   reg stage_mx_reg;
   reg stage_trans_a_reg;
   reg stage_trans_b_reg;
@@ -135,25 +150,25 @@ module bmx_seq_load (
 
   // half table
   reg fill_half_reg;
-  reg [1:0] half_state_reg[0:1];
-  reg [1:0] half_state_next[0:1];
+  reg [STATE_W-1:0] half_state_reg[0:1];
+  reg [STATE_W-1:0] half_state_next[0:1];
   reg [`BMX_JOB_W-1:0] half_job_reg[0:1];
   reg [`BMX_TILE_IDX_W-1:0] half_tm0_reg[0:1];
   reg [`BMX_TILE_IDX_W-1:0] half_tn0_reg[0:1];
-  reg [4:0] half_bm_reg[0:1];
-  reg [4:0] half_bn_reg[0:1];
-  reg [3:0] half_groups_reg[0:1];
-  reg [5:0] half_kv_last_reg[0:1];
-  reg [4:0] half_a_pitch_reg[0:1];
-  reg [4:0] half_b_pitch_reg[0:1];
+  reg [BLOCK_W-1:0] half_bm_reg[0:1];
+  reg [BLOCK_W-1:0] half_bn_reg[0:1];
+  reg [GROUPS_W-1:0] half_groups_reg[0:1];
+  reg [VALID_W-1:0] half_kv_last_reg[0:1];
+  reg [PITCH_W-1:0] half_a_pitch_reg[0:1];
+  reg [PITCH_W-1:0] half_b_pitch_reg[0:1];
   reg [`BMX_BANK_AW-1:0] half_b_base_reg[0:1];
   reg half_first_reg[0:1];
   reg half_last_reg[0:1];
   reg half_edge_row_reg[0:1];
   reg half_edge_col_reg[0:1];
   reg half_job_end_reg[0:1];
-  reg [5:0] half_mv_edge_reg[0:1];
-  reg [5:0] half_nv_edge_reg[0:1];
+  reg [VALID_W-1:0] half_mv_edge_reg[0:1];
+  reg [VALID_W-1:0] half_nv_edge_reg[0:1];
   reg [KINDS-1:0] half_kinds_reg[0:1];
 
   // load accounting, index {half, kind}
@@ -167,17 +182,17 @@ module bmx_seq_load (
   reg cmd_valid_reg;
   reg cmd_valid_next;
   reg [`BMX_JOB_W-1:0] cmd_job_reg;
-  reg [1:0] cmd_kind_reg;
-  reg [1:0] cmd_kind_next;
+  reg [KIND_W-1:0] cmd_kind_reg;
+  reg [KIND_W-1:0] cmd_kind_next;
   reg cmd_half_reg;
   reg [`BMX_TILE_IDX_W-1:0] cmd_tm0_reg;
   reg [`BMX_TILE_IDX_W-1:0] cmd_tn0_reg;
-  reg [4:0] cmd_bm_reg;
-  reg [4:0] cmd_bn_reg;
+  reg [BLOCK_W-1:0] cmd_bm_reg;
+  reg [BLOCK_W-1:0] cmd_bn_reg;
   reg [`BMX_DIM_W-1:0] cmd_k0_reg;
-  reg [8:0] cmd_kv_reg;
-  reg [4:0] cmd_pitch_reg;
-  reg [4:0] cmd_pitch_next;
+  reg [KP_W-1:0] cmd_kv_reg;
+  reg [PITCH_W-1:0] cmd_pitch_reg;
+  reg [PITCH_W-1:0] cmd_pitch_next;
   reg [`BMX_BANK_AW-1:0] cmd_base_reg;
   reg [`BMX_BANK_AW-1:0] cmd_base_next;
   reg cmd_mx_reg;
@@ -191,53 +206,59 @@ module bmx_seq_load (
   wire [TILES_W-1:0] cur_cols = pos_valid_reg ? pos_cols_reg : walk_nt;
   wire [`BMX_DIM_W-1:0] cur_kleft = pos_valid_reg ? pos_kleft_reg : walk_k;
 
-  wire pos_last_row = (cur_rows <= {7'd0, walk_bm});
-  wire pos_last_col = (cur_cols <= {7'd0, walk_bn});
-  wire pos_last_panel = (cur_kleft <= {7'd0, walk_kp});
-  wire [4:0] pos_bm = pos_last_row ? cur_rows[4:0] : walk_bm;
-  wire [4:0] pos_bn = pos_last_col ? cur_cols[4:0] : walk_bn;
-  wire [8:0] pos_kv = pos_last_panel ? cur_kleft[8:0] : walk_kp;
-  wire [5:0] mv_edge = (walk_m_tail == 5'd0) ? 6'd32 : {1'b0, walk_m_tail};
-  wire [5:0] nv_edge = (walk_n_tail == 5'd0) ? 6'd32 : {1'b0, walk_n_tail};
+  wire pos_last_row = (cur_rows <= {{(TILES_W - BLOCK_W) {1'b0}}, walk_bm});
+  wire pos_last_col = (cur_cols <= {{(TILES_W - BLOCK_W) {1'b0}}, walk_bn});
+  wire pos_last_panel = (cur_kleft <= {{(DIM_W - KP_W) {1'b0}}, walk_kp});
+  wire [BLOCK_W-1:0] pos_bm = pos_last_row ? cur_rows[BLOCK_W-1:0] : walk_bm;
+  wire [BLOCK_W-1:0] pos_bn = pos_last_col ? cur_cols[BLOCK_W-1:0] : walk_bn;
+  wire [KP_W-1:0] pos_kv = pos_last_panel ? cur_kleft[KP_W-1:0] : walk_kp;
+  wire [VALID_W-1:0] mv_edge = (walk_m_tail == {ROW_W{1'b0}}) ? FULL_TILE : {1'b0, walk_m_tail};
+  wire [VALID_W-1:0] nv_edge = (walk_n_tail == {ROW_W{1'b0}}) ? FULL_TILE : {1'b0, walk_n_tail};
 
   // start a panel in the half being filled
   wire fence_open = !stage_fence_reg || (gate_open && (gate_job == stage_job_reg));
   wire cmd_last_kind = cmd_mx_reg ? (cmd_kind_reg == `BMX_LD_SCALE_B) : (cmd_kind_reg == `BMX_LD_B);
   wire cmd_fire = cmd_valid_reg && ld_ready;
   wire cmd_free = !cmd_valid_reg || (ld_ready && cmd_last_kind);
-  wire start = stage_valid_reg && (half_state_reg[fill_half_reg] == HALF_FREE)
+  wire start = stage_valid_reg && (half_state_reg[fill_half_reg] == `BMX_HALF_FREE)
                && !poison[stage_job_reg] && fence_open && cmd_free && !flush;
   wire stage_load = cur_valid && (!stage_valid_reg || start);
 
   // panel placement
-  wire [3:0] groups = stage_kv_reg[8:5] + {3'd0, |stage_kv_reg[4:0]};
-  wire [2:0] pairs = stage_kv_reg[8:6] + {2'd0, |stage_kv_reg[5:0]};
-  wire [4:0] k_pitch = stage_mx_reg ? {2'd0, pairs} : {1'b0, groups};
-  wire [4:0] a_row_pitch = stage_mx_reg ? {1'b0, stage_bm_reg[4:1]} + {4'd0, stage_bm_reg[0]} : stage_bm_reg;
-  wire [4:0] b_row_pitch = stage_mx_reg ? {1'b0, stage_bn_reg[4:1]} + {4'd0, stage_bn_reg[0]} : stage_bn_reg;
-  wire [4:0] a_pitch = stage_trans_a_reg ? a_row_pitch : k_pitch;
-  wire [4:0] b_pitch = stage_trans_b_reg ? k_pitch : b_row_pitch;
-  wire [5:0] kv_last = (stage_kv_reg[4:0] == 5'd0) ? 6'd32 : {1'b0, stage_kv_reg[4:0]};
+  wire [GROUPS_W-1:0] groups = stage_kv_reg[KP_W-1:GROUP_SHIFT] +
+      {{(GROUPS_W - 1) {1'b0}}, |stage_kv_reg[GROUP_SHIFT-1:0]};
+  wire [PAIRS_W-1:0] pairs = stage_kv_reg[KP_W-1:PAIR_SHIFT] +
+      {{(PAIRS_W - 1) {1'b0}}, |stage_kv_reg[PAIR_SHIFT-1:0]};
+  wire [PITCH_W-1:0] k_pitch = stage_mx_reg ? {{(PITCH_W - PAIRS_W) {1'b0}}, pairs} :
+      {{(PITCH_W - GROUPS_W) {1'b0}}, groups};
+  wire [PITCH_W-1:0] a_row_pitch = stage_mx_reg ?
+      (stage_bm_reg >> 1) + {{(BLOCK_W - 1) {1'b0}}, stage_bm_reg[0]} : stage_bm_reg;
+  wire [PITCH_W-1:0] b_row_pitch = stage_mx_reg ?
+      (stage_bn_reg >> 1) + {{(BLOCK_W - 1) {1'b0}}, stage_bn_reg[0]} : stage_bn_reg;
+  wire [PITCH_W-1:0] a_pitch = stage_trans_a_reg ? a_row_pitch : k_pitch;
+  wire [PITCH_W-1:0] b_pitch = stage_trans_b_reg ? k_pitch : b_row_pitch;
+  wire [VALID_W-1:0] kv_last = (stage_kv_reg[GROUP_SHIFT-1:0] == {GROUP_SHIFT{1'b0}}) ? FULL_GROUP :
+      {1'b0, stage_kv_reg[GROUP_SHIFT-1:0]};
 
   // read completions by kind and half
   reg rdone_hit;
-  reg [1:0] rdone_kind;
+  reg [KIND_W-1:0] rdone_kind;
   reg rdone_half;
 
   always @(*) begin
     rdone_hit  = rdone_valid;
     rdone_kind = `BMX_LD_A;
-    rdone_half = rdone_addr[11];
+    rdone_half = rdone_addr[SPAD_HALF_BIT];
     case (rdone_dest)
       `BMX_DEST_SPAD_A: rdone_kind = `BMX_LD_A;
       `BMX_DEST_SPAD_B: rdone_kind = `BMX_LD_B;
       `BMX_DEST_SCALE_A: begin
         rdone_kind = `BMX_LD_SCALE_A;
-        rdone_half = rdone_addr[7];
+        rdone_half = rdone_addr[SCALE_HALF_BIT];
       end
       `BMX_DEST_SCALE_B: begin
         rdone_kind = `BMX_LD_SCALE_B;
-        rdone_half = rdone_addr[7];
+        rdone_half = rdone_addr[SCALE_HALF_BIT];
       end
       default: rdone_hit = 1'b0;
     endcase
@@ -250,7 +271,7 @@ module bmx_seq_load (
     integer i;
     integer k;
     for (i = 0; i < 2; i = i + 1) begin
-      half_loaded[i] = (half_state_reg[i] == HALF_LOADING);
+      half_loaded[i] = (half_state_reg[i] == `BMX_HALF_LOADING);
       for (k = 0; k < KINDS; k = k + 1) begin
         if (half_kinds_reg[i][k] &&
             (!issued_reg[i*KINDS+k] || (rdone_count_reg[i*KINDS+k] != issued_count_reg[i*KINDS+k]))) begin
@@ -273,20 +294,20 @@ module bmx_seq_load (
 
     if (stage_load) begin
       if (!pos_last_panel) begin
-        pos_k0_next    = cur_k0 + {7'd0, walk_kp};
-        pos_kleft_next = cur_kleft - {7'd0, walk_kp};
+        pos_k0_next    = cur_k0 + {{(DIM_W - KP_W) {1'b0}}, walk_kp};
+        pos_kleft_next = cur_kleft - {{(DIM_W - KP_W) {1'b0}}, walk_kp};
       end else begin
         pos_k0_next    = {`BMX_DIM_W{1'b0}};
         pos_kleft_next = walk_k;
         if (!pos_last_col) begin
-          pos_tn0_next  = cur_tn0 + {6'd0, walk_bn};
-          pos_cols_next = cur_cols - {7'd0, walk_bn};
+          pos_tn0_next  = cur_tn0 + {{(TILE_IDX_W - BLOCK_W) {1'b0}}, walk_bn};
+          pos_cols_next = cur_cols - {{(TILES_W - BLOCK_W) {1'b0}}, walk_bn};
         end else begin
           pos_tn0_next  = {`BMX_TILE_IDX_W{1'b0}};
           pos_cols_next = walk_nt;
           if (!pos_last_row) begin
-            pos_tm0_next  = cur_tm0 + {6'd0, walk_bm};
-            pos_rows_next = cur_rows - {7'd0, walk_bm};
+            pos_tm0_next  = cur_tm0 + {{(TILE_IDX_W - BLOCK_W) {1'b0}}, walk_bm};
+            pos_rows_next = cur_rows - {{(TILES_W - BLOCK_W) {1'b0}}, walk_bm};
           end else begin
             pos_valid_next = 1'b0;
             pos_job_next   = pos_job_reg + 1'b1;
@@ -363,24 +384,24 @@ module bmx_seq_load (
     for (i = 0; i < 2; i = i + 1) begin
       half_state_next[i] = half_state_reg[i];
       case (half_state_reg[i])
-        HALF_FREE: begin
+        `BMX_HALF_FREE: begin
           if (start && (fill_half_reg == i[0])) begin
-            half_state_next[i] = HALF_LOADING;
+            half_state_next[i] = `BMX_HALF_LOADING;
           end
         end
-        HALF_LOADING: begin
+        `BMX_HALF_LOADING: begin
           if (half_loaded[i]) begin
-            half_state_next[i] = (view_start && (view_half == i[0])) ? HALF_COMPUTING : HALF_LOADED;
+            half_state_next[i] = (view_start && (view_half == i[0])) ? `BMX_HALF_COMPUTING : `BMX_HALF_LOADED;
           end
         end
-        HALF_LOADED: begin
+        `BMX_HALF_LOADED: begin
           if (view_start && (view_half == i[0])) begin
-            half_state_next[i] = HALF_COMPUTING;
+            half_state_next[i] = `BMX_HALF_COMPUTING;
           end
         end
         default: begin
           if (half_free && (half_free_id == i[0])) begin
-            half_state_next[i] = HALF_FREE;
+            half_state_next[i] = `BMX_HALF_FREE;
           end
         end
       endcase
@@ -390,8 +411,8 @@ module bmx_seq_load (
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       fill_half_reg     <= 1'b0;
-      half_state_reg[0] <= HALF_FREE;
-      half_state_reg[1] <= HALF_FREE;
+      half_state_reg[0] <= `BMX_HALF_FREE;
+      half_state_reg[1] <= `BMX_HALF_FREE;
     end else begin
       fill_half_reg     <= fill_half_reg ^ start;
       half_state_reg[0] <= half_state_next[0];
@@ -418,7 +439,7 @@ module bmx_seq_load (
       half_job_end_reg[fill_half_reg]  <= stage_job_end_reg;
       half_mv_edge_reg[fill_half_reg]  <= stage_mv_edge_reg;
       half_nv_edge_reg[fill_half_reg]  <= stage_nv_edge_reg;
-      half_kinds_reg[fill_half_reg]    <= stage_mx_reg ? 4'b1111 : 4'b0011;
+      half_kinds_reg[fill_half_reg]    <= stage_mx_reg ? KINDS_MX : KINDS_PLAIN;
     end
   end
 
@@ -432,8 +453,8 @@ module bmx_seq_load (
 
     if (start) begin
       for (i = 0; i < KINDS; i = i + 1) begin
-        issued_next[{fill_half_reg, i[1:0]}]      = 1'b0;
-        rdone_count_next[{fill_half_reg, i[1:0]}] = {COUNT_W{1'b0}};
+        issued_next[{fill_half_reg, i[KIND_W-1:0]}]      = 1'b0;
+        rdone_count_next[{fill_half_reg, i[KIND_W-1:0]}] = {COUNT_W{1'b0}};
       end
     end
     if (ld_issued) begin
@@ -486,7 +507,7 @@ module bmx_seq_load (
           cmd_pitch_next = half_b_pitch_reg[cmd_half_reg];
           cmd_base_next  = half_b_base_reg[cmd_half_reg];
         end else begin
-          cmd_pitch_next = 5'd0;
+          cmd_pitch_next = {PITCH_W{1'b0}};
           cmd_base_next  = {`BMX_BANK_AW{1'b0}};
         end
       end

@@ -26,27 +26,37 @@ module bmx_seq_shape (
     output wire busy
 );
 
-  localparam TILES_W = 12;
-  localparam SHAPE_W = 5;
-  localparam [SHAPE_W-1:0] EDGE_TILES = 5'd4;
+  localparam DIM_W = `BMX_DIM_W;
+  localparam EDGE_W = `BMX_ROW_W;
+  localparam TILES_W = `BMX_TILES_W;
+  localparam SHAPE_W = `BMX_BLOCK_W;
+  localparam SHORT_W = 2;
+  localparam FORMAT_W = 3;
+  localparam FORMAT_MX = 2;
+  localparam FORMAT_TRANS_A = 1;
+  localparam FORMAT_TRANS_B = 0;
+  localparam [SHAPE_W-1:0] EDGE_TILES = 4;
+  localparam [SHAPE_W-1:0] BLOCK_TILES = `BMX_SLOTS;
+  localparam [SHAPE_W-1:0] BLOCK_TILES_HALF = `BMX_SLOTS / 2;
+  localparam [SHAPE_W-1:0] BLOCK_TILES_THIRD = `BMX_SLOTS / 3;
 
   // floor(16 / x) for x of 1 to 3
   function [SHAPE_W-1:0] sixteen_over;
-    input [1:0] x;
+    input [SHORT_W-1:0] x;
     begin
       case (x)
-        2'd1: sixteen_over = 5'd16;
-        2'd2: sixteen_over = 5'd8;
-        default: sixteen_over = 5'd5;
+        1: sixteen_over = BLOCK_TILES;
+        2: sixteen_over = BLOCK_TILES_HALF;
+        default: sixteen_over = BLOCK_TILES_THIRD;
       endcase
     end
   endfunction
 
   // tiles, ceil(x / 32)
   function [TILES_W-1:0] tiles_of;
-    input [`BMX_DIM_W-1:0] x;
+    input [DIM_W-1:0] x;
     begin
-      tiles_of = {1'b0, x[15:5]} + {11'd0, |x[4:0]};
+      tiles_of = {1'b0, x[DIM_W-1:EDGE_W]} + {{(TILES_W - 1) {1'b0}}, |x[EDGE_W-1:0]};
     end
   endfunction
 
@@ -54,7 +64,7 @@ module bmx_seq_shape (
     input [TILES_W-1:0] tiles;
     input [SHAPE_W-1:0] limit;
     begin
-      clamp_tiles = (tiles < {7'd0, limit}) ? tiles[SHAPE_W-1:0] : limit;
+      clamp_tiles = (tiles < {{(TILES_W - SHAPE_W) {1'b0}}, limit}) ? tiles[SHAPE_W-1:0] : limit;
     end
   endfunction
 
@@ -63,7 +73,7 @@ module bmx_seq_shape (
   reg [`BMX_JOB_W-1:0] s1_job_reg;
   reg [TILES_W-1:0] s1_mt_reg;
   reg [TILES_W-1:0] s1_nt_reg;
-  reg [2:0] s1_format_reg;
+  reg [FORMAT_W-1:0] s1_format_reg;
   reg [SHAPE_W-1:0] s1_bm_reg;
   reg [SHAPE_W-1:0] s1_bn_reg;
 
@@ -74,28 +84,32 @@ module bmx_seq_shape (
   reg [TILES_W-1:0] s2_nt_reg;
   reg [SHAPE_W-1:0] s2_bm_reg;
   reg [SHAPE_W-1:0] s2_bn_reg;
-  reg [8:0] s2_kp_reg;
-  reg [7:0] s2_a_words_reg;
+  reg [`BMX_KP_W-1:0] s2_kp_reg;
+  reg [`BMX_BANK_AW-1:0] s2_a_words_reg;
 
   // the rule widens bn when bm is short and then bm when bn is short; since
   // floor(16/x) is at least 4, bn ends below 4 exactly when Nt does, so both
   // widenings are taken side by side from Mt and Nt
   wire [TILES_W-1:0] in_mt = tiles_of(in_m);
   wire [TILES_W-1:0] in_nt = tiles_of(in_n);
-  wire in_m_short = (in_mt < {7'd0, EDGE_TILES});
-  wire in_n_short = (in_nt < {7'd0, EDGE_TILES});
-  wire [SHAPE_W-1:0] in_bm = clamp_tiles(in_mt, in_n_short ? sixteen_over(in_nt[1:0]) : EDGE_TILES);
-  wire [SHAPE_W-1:0] in_bn = clamp_tiles(in_nt, in_m_short ? sixteen_over(in_mt[1:0]) : EDGE_TILES);
+  wire in_m_short = (in_mt < {{(TILES_W - SHAPE_W) {1'b0}}, EDGE_TILES});
+  wire in_n_short = (in_nt < {{(TILES_W - SHAPE_W) {1'b0}}, EDGE_TILES});
+  wire [SHAPE_W-1:0] in_bm = clamp_tiles(
+      in_mt, in_n_short ? sixteen_over(in_nt[SHORT_W-1:0]) : EDGE_TILES
+  );
+  wire [SHAPE_W-1:0] in_bn = clamp_tiles(
+      in_nt, in_m_short ? sixteen_over(in_mt[SHORT_W-1:0]) : EDGE_TILES
+  );
 
-  wire [8:0] table_kp;
-  wire [7:0] table_a_words;
+  wire [`BMX_KP_W-1:0] table_kp;
+  wire [`BMX_BANK_AW-1:0] table_a_words;
 
   bmx_kp_table u_kp_table (
       .bm     (s1_bm_reg),
       .bn     (s1_bn_reg),
-      .mx     (s1_format_reg[2]),
-      .trans_a(s1_format_reg[1]),
-      .trans_b(s1_format_reg[0]),
+      .mx     (s1_format_reg[FORMAT_MX]),
+      .trans_a(s1_format_reg[FORMAT_TRANS_A]),
+      .trans_b(s1_format_reg[FORMAT_TRANS_B]),
       .kp     (table_kp),
       .a_words(table_a_words)
   );

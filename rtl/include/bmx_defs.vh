@@ -40,6 +40,7 @@
 `define BMX_RESP_EXOKAY 2'b01
 `define BMX_RESP_SLVERR 2'b10
 `define BMX_RESP_DECERR 2'b11
+`define BMX_RESP_ERROR_BIT 1
 
 // register port
 `define BMX_REG_ADDR_W 12
@@ -62,12 +63,21 @@
 `define BMX_KP_MAX 256
 `define BMX_HALF_BANK_W 3
 `define BMX_HALF_STATE_W 2
+`define BMX_HALF_FREE 2'd0
+`define BMX_HALF_LOADING 2'd1
+`define BMX_HALF_LOADED 2'd2
+`define BMX_HALF_COMPUTING 2'd3
 `define BMX_SCALE_AW 8
 `define BMX_SCALE_WORD_W 7
 
 // accumulator
 `define BMX_SLOTS 16
 `define BMX_SLOT_W 4
+`define BMX_SLOT_STATE_W 2
+`define BMX_SLOT_FREE 2'd0
+`define BMX_SLOT_ACCUMULATING 2'd1
+`define BMX_SLOT_DONE 2'd2
+`define BMX_SLOT_DRAINING 2'd3
 `define BMX_ACC_WORDS 64
 `define BMX_ACC_AW 6
 `define BMX_ACC_WORDS_PER_TILE_ROW 4
