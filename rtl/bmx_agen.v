@@ -68,12 +68,12 @@ module bmx_agen (
   wire                        lq_valid;
   wire                        lq_ready;
   wire [     `BMX_ADDR_W-1:0] lq_addr;
-  wire [                12:0] lq_bytes;
+  wire [    `BMX_BYTES_W-1:0] lq_bytes;
   wire [      `BMX_JOB_W-1:0] lq_job;
   wire [     `BMX_DEST_W-1:0] lq_dest;
   wire [`BMX_DEST_ADDR_W-1:0] lq_dest_addr;
-  wire [                 4:0] lq_pitch;
-  wire [                 2:0] lq_wrap_bank;
+  wire [    `BMX_PITCH_W-1:0] lq_pitch;
+  wire [`BMX_HALF_BANK_W-1:0] lq_wrap_bank;
 
   wire                        cq_valid;
   wire                        cq_ready;

@@ -50,16 +50,24 @@ module bmx_agen_load (
   localparam JOB_W = `BMX_JOB_W;
   localparam TILE_W = `BMX_TILE_IDX_W;
   localparam JOBS = `BMX_JOBS;
-  localparam SLOTS = 4 * JOBS;
+  localparam KIND_W = `BMX_KIND_W;
+  localparam SLOT_W = JOB_W + KIND_W;
+  localparam SLOTS = JOBS << KIND_W;
   localparam ROWS_W = `BMX_PANEL_ROWS_W;
   localparam BYTES_W = `BMX_BYTES_W;
   localparam COUNT_W = `BMX_ISSUE_W;
   localparam WALKERS = 2;
   localparam HALF_W = ADDR_W / 2;
-  localparam [1:0] SLOT_A = `BMX_LD_A;
-  localparam [1:0] SLOT_B = `BMX_LD_B;
-  localparam [1:0] SLOT_SCALE_A = `BMX_LD_SCALE_A;
-  localparam [1:0] SLOT_SCALE_B = `BMX_LD_SCALE_B;
+  localparam BLOCK_W = `BMX_BLOCK_W;
+  localparam KP_W = `BMX_KP_W;
+  localparam PITCH_W = `BMX_PITCH_W;
+  localparam EDGE_W = `BMX_ROW_W;
+  localparam OFFSET_W = `BMX_BEAT_OFFSET_W;
+  localparam GROUP_SHIFT = $clog2(`BMX_GROUP);
+  localparam [KIND_W-1:0] SLOT_A = `BMX_LD_A;
+  localparam [KIND_W-1:0] SLOT_B = `BMX_LD_B;
+  localparam [KIND_W-1:0] SLOT_SCALE_A = `BMX_LD_SCALE_A;
+  localparam [KIND_W-1:0] SLOT_SCALE_B = `BMX_LD_SCALE_B;
 
   // per-job descriptor fields
   reg                mx_reg      [ 0:JOBS-1];
@@ -99,29 +107,29 @@ module bmx_agen_load (
   // commands enter stage 1 directly, the sequencer's command register being the queue
   wire cmd_valid = ld_valid;
   wire [JOB_W-1:0] cmd_job = ld_job;
-  wire [1:0] cmd_kind = ld_kind;
+  wire [KIND_W-1:0] cmd_kind = ld_kind;
   wire cmd_half = ld_half;
   wire [TILE_W-1:0] cmd_tm0 = ld_tm0;
   wire [TILE_W-1:0] cmd_tn0 = ld_tn0;
-  wire [4:0] cmd_bm = ld_bm;
-  wire [4:0] cmd_bn = ld_bn;
+  wire [BLOCK_W-1:0] cmd_bm = ld_bm;
+  wire [BLOCK_W-1:0] cmd_bn = ld_bn;
   wire [DIM_W-1:0] cmd_k0 = ld_k0;
-  wire [8:0] cmd_kv = ld_kv;
-  wire [4:0] cmd_pitch = ld_pitch;
+  wire [KP_W-1:0] cmd_kv = ld_kv;
+  wire [PITCH_W-1:0] cmd_pitch = ld_pitch;
   wire [`BMX_BANK_AW-1:0] cmd_base = ld_base;
 
   // setup stage 1: descriptor lookup and edge distances
   reg s1_valid_reg;
   reg [JOB_W-1:0] s1_job_reg;
-  reg [1:0] s1_kind_reg;
+  reg [KIND_W-1:0] s1_kind_reg;
   reg s1_half_reg;
   reg [TILE_W-1:0] s1_tm0_reg;
   reg [TILE_W-1:0] s1_tn0_reg;
-  reg [4:0] s1_bm_reg;
-  reg [4:0] s1_bn_reg;
+  reg [BLOCK_W-1:0] s1_bm_reg;
+  reg [BLOCK_W-1:0] s1_bn_reg;
   reg [DIM_W-1:0] s1_k0_reg;
-  reg [8:0] s1_kv_reg;
-  reg [4:0] s1_pitch_reg;
+  reg [KP_W-1:0] s1_kv_reg;
+  reg [PITCH_W-1:0] s1_pitch_reg;
   reg [`BMX_BANK_AW-1:0] s1_base_reg;
   reg s1_mx_reg;
   reg s1_trans_reg;
@@ -132,9 +140,9 @@ module bmx_agen_load (
   // setup stage 2: rows, row bytes, column offset and start index
   reg s2_valid_reg;
   reg [JOB_W-1:0] s2_job_reg;
-  reg [1:0] s2_kind_reg;
+  reg [KIND_W-1:0] s2_kind_reg;
   reg s2_half_reg;
-  reg [4:0] s2_pitch_reg;
+  reg [PITCH_W-1:0] s2_pitch_reg;
   reg [`BMX_BANK_AW-1:0] s2_base_reg;
   reg [ROWS_W-1:0] s2_rows_reg;
   reg [ROWS_W-1:0] s2_row_bytes_reg;
@@ -150,7 +158,7 @@ module bmx_agen_load (
 
   // stage moves; a and a scales go to walker 0, b and b scales to walker 1
   wire [WALKERS-1:0] walk_busy;
-  wire s2_walker = s2_kind_reg[0];
+  wire s2_walker = s2_kind_reg[`BMX_KIND_B_BIT];
   wire [WALKERS-1:0] walk_busy_half;
 
   // the next panel starts only once both walkers are done with the current one, so that its
@@ -201,23 +209,24 @@ module bmx_agen_load (
       s1_base_reg   <= cmd_base;
       s1_mx_reg     <= mx_reg[cmd_job];
       s1_trans_reg  <= cmd_is_b ? trans_b_reg[cmd_job] : trans_a_reg[cmd_job];
-      s1_m_left_reg <= m_reg[cmd_job] - {cmd_tm0, 5'd0};
-      s1_n_left_reg <= n_reg[cmd_job] - {cmd_tn0, 5'd0};
+      s1_m_left_reg <= m_reg[cmd_job] - {cmd_tm0, {EDGE_W{1'b0}}};
+      s1_n_left_reg <= n_reg[cmd_job] - {cmd_tn0, {EDGE_W{1'b0}}};
       s1_stride_reg <= cmd_stride;
     end
   end
 
   // stage 2 shape
-  wire [DIM_W-1:0] s1_m_span = {{(DIM_W - 10) {1'b0}}, s1_bm_reg, 5'd0};
-  wire [DIM_W-1:0] s1_n_span = {{(DIM_W - 10) {1'b0}}, s1_bn_reg, 5'd0};
+  wire [DIM_W-1:0] s1_m_span = {{(DIM_W - BLOCK_W - EDGE_W) {1'b0}}, s1_bm_reg, {EDGE_W{1'b0}}};
+  wire [DIM_W-1:0] s1_n_span = {{(DIM_W - BLOCK_W - EDGE_W) {1'b0}}, s1_bn_reg, {EDGE_W{1'b0}}};
   wire [ROWS_W-1:0] s1_m_valid = (s1_m_left_reg < s1_m_span) ? s1_m_left_reg[ROWS_W-1:0] :
       s1_m_span[ROWS_W-1:0];
   wire [ROWS_W-1:0] s1_n_valid = (s1_n_left_reg < s1_n_span) ? s1_n_left_reg[ROWS_W-1:0] :
       s1_n_span[ROWS_W-1:0];
   wire [ROWS_W-1:0] s1_kv = {1'b0, s1_kv_reg};
-  wire [ROWS_W-1:0] s1_groups = {5'd0, s1_kv_reg[8:5]} + {9'd0, (s1_kv_reg[4:0] != 5'd0)};
-  wire [DIM_W-1:0] s1_m_off = {s1_tm0_reg, 5'd0};
-  wire [DIM_W-1:0] s1_n_off = {s1_tn0_reg, 5'd0};
+  wire [ROWS_W-1:0] s1_groups = {{(ROWS_W - KP_W + GROUP_SHIFT) {1'b0}}, s1_kv_reg[KP_W-1:GROUP_SHIFT]} +
+      {{(ROWS_W - 1) {1'b0}}, (s1_kv_reg[GROUP_SHIFT-1:0] != {GROUP_SHIFT{1'b0}})};
+  wire [DIM_W-1:0] s1_m_off = {s1_tm0_reg, {EDGE_W{1'b0}}};
+  wire [DIM_W-1:0] s1_n_off = {s1_tn0_reg, {EDGE_W{1'b0}}};
 
   reg [ROWS_W-1:0] s1_rows;
   reg [ROWS_W-1:0] s1_row_elems;
@@ -242,19 +251,19 @@ module bmx_agen_load (
         s1_rows      = s1_groups;
         s1_row_elems = s1_m_valid;
         s1_elem_off  = s1_m_off;
-        s1_start_idx = {5'd0, s1_k0_reg[DIM_W-1:5]};
+        s1_start_idx = s1_k0_reg >> GROUP_SHIFT;
       end
       default: begin
         s1_rows      = s1_groups;
         s1_row_elems = s1_n_valid;
         s1_elem_off  = s1_n_off;
-        s1_start_idx = {5'd0, s1_k0_reg[DIM_W-1:5]};
+        s1_start_idx = s1_k0_reg >> GROUP_SHIFT;
       end
     endcase
   end
 
   // mxfp4 packs two elements per byte, scales are one byte each
-  wire s1_packed = s1_mx_reg && !s1_kind_reg[1];
+  wire s1_packed = s1_mx_reg && !s1_kind_reg[`BMX_KIND_SCALE_BIT];
   wire [ROWS_W-1:0] s1_row_bytes = s1_packed ? ({1'b0, s1_row_elems[ROWS_W-1:1]} +
       {{(ROWS_W - 1) {1'b0}}, s1_row_elems[0]}) : s1_row_elems;
   wire [DIM_W-1:0] s1_col_off = s1_packed ? {1'b0, s1_elem_off[DIM_W-1:1]} : s1_elem_off;
@@ -283,8 +292,8 @@ module bmx_agen_load (
   end
 
   // pointer choice
-  wire [3:0] s2_slot = {s2_job_reg, s2_kind_reg};
-  reg [ADDR_W-1:0] s2_base_ptr;
+  wire [SLOT_W-1:0] s2_slot = {s2_job_reg, s2_kind_reg};
+  reg  [ADDR_W-1:0] s2_base_ptr;
 
   always @(*) begin
     case (s2_kind_reg)
@@ -314,8 +323,10 @@ module bmx_agen_load (
   wire [HALF_W:0] s2_addr_low = s2_at_base ? s2_base_low : (s2_at_cur ? s2_cur_low : s2_end_low);
 
   wire [BYTES_W-1:0] s2_row_span = {{(BYTES_W - ROWS_W) {1'b0}}, s2_row_bytes_reg};
-  wire [BYTES_W-1:0] s2_pitch_span = {{(BYTES_W - 5 - 5) {1'b0}}, s2_pitch_reg, 5'd0};
-  wire s2_coalesce = !s2_kind_reg[1] && (s2_row_span == s2_pitch_span) &&
+  wire [BYTES_W-1:0] s2_pitch_span = {
+    {(BYTES_W - PITCH_W - OFFSET_W) {1'b0}}, s2_pitch_reg, {OFFSET_W{1'b0}}
+  };
+  wire s2_coalesce = !s2_kind_reg[`BMX_KIND_SCALE_BIT] && (s2_row_span == s2_pitch_span) &&
       (s2_stride_reg == {{(STRIDE_W - BYTES_W) {1'b0}}, s2_row_span});
 
   // walkers
@@ -387,15 +398,15 @@ module bmx_agen_load (
   endgenerate
 
   // pointer bookkeeping
-  wire [3:0] end0_slot = {walk_end_job[0+:JOB_W], walk_end_kind[0+:`BMX_KIND_W]};
-  wire [3:0] end1_slot = {walk_end_job[JOB_W+:JOB_W], walk_end_kind[`BMX_KIND_W+:`BMX_KIND_W]};
+  wire [SLOT_W-1:0] end0_slot = {walk_end_job[0+:JOB_W], walk_end_kind[0+:KIND_W]};
+  wire [SLOT_W-1:0] end1_slot = {walk_end_job[JOB_W+:JOB_W], walk_end_kind[KIND_W+:KIND_W]};
 
   always @(posedge clk) begin : cur_idx_update
     integer i;
     if (ctx_valid) begin
       for (i = 0; i < 4; i = i + 1) begin
-        cur_idx_reg[{ctx_job, i[1:0]}] <= {DIM_W{1'b0}};
-        end_idx_reg[{ctx_job, i[1:0]}] <= {DIM_W{1'b0}};
+        cur_idx_reg[{ctx_job, i[KIND_W-1:0]}] <= {DIM_W{1'b0}};
+        end_idx_reg[{ctx_job, i[KIND_W-1:0]}] <= {DIM_W{1'b0}};
       end
       cur_ptr_reg[{ctx_job, SLOT_A}] <= {ctx_desc[`BMX_DESC_A_HI], ctx_desc[`BMX_DESC_A_LO]};
       cur_ptr_reg[{ctx_job, SLOT_B}] <= {ctx_desc[`BMX_DESC_B_HI], ctx_desc[`BMX_DESC_B_LO]};

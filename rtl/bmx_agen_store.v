@@ -51,47 +51,56 @@ module bmx_agen_store (
   localparam JOB_W = `BMX_JOB_W;
   localparam TILE_W = `BMX_TILE_IDX_W;
   localparam JOBS = `BMX_JOBS;
-  localparam CMD_W = JOB_W + 2 * TILE_W + 5 + 1;
+  localparam BLOCK_W = `BMX_BLOCK_W;
+  localparam EDGE_W = `BMX_ROW_W;
+  localparam VALID_W = `BMX_VALID_W;
+  localparam COLS_W = BLOCK_W + EDGE_W;
+  localparam SIZE_W = `BMX_SIZE_W;
+  localparam WORD_SHIFT = 2;
+  localparam CMD_W = JOB_W + 2 * TILE_W + BLOCK_W + 1;
   localparam DEST_ADDR_W = `BMX_DEST_ADDR_W;
-  localparam RING_AW = 8;
-  localparam RING_WORDS = 9'd256;
-  localparam ROW_WORDS_W = 7;
-  localparam [8:0] RING_MARGIN = 9'd64;
-  localparam [DEST_ADDR_W-1:0] BIAS_WORD = 12'd64;
-  localparam BYTES_W = 13;
-  localparam OFF_W = TILE_W + 7;
-  localparam [DIM_W-1:0] TILE_ROWS = 16'd32;
+  localparam RING_AW = `BMX_CIN_AW;
+  localparam [RING_AW:0] RING_WORDS = 1 << RING_AW;
+  localparam ROW_WORDS_W = `BMX_ROW_BEATS_W;
+  localparam [RING_AW:0] RING_MARGIN = 64;
+  localparam [DEST_ADDR_W-1:0] BIAS_WORD = 1 << `BMX_VEC_AW;
+  localparam BYTES_W = `BMX_BYTES_W;
+  localparam OFFSET_W = `BMX_BEAT_OFFSET_W;
+  localparam OFF_W = TILE_W + EDGE_W + WORD_SHIFT;
+  localparam [DIM_W-1:0] TILE_ROWS = `BMX_ROWS;
+  localparam [VALID_W-1:0] FULL_TILE = `BMX_ROWS;
+  localparam integer BEAT_LAST = `BMX_BEAT_BYTES - 1;
   localparam HALF_W = ADDR_W / 2;
 
   // per-job descriptor fields
-  reg  [   DIM_W-1:0] m_reg                                    [0:JOBS-1];
-  reg  [   DIM_W-1:0] n_reg                                    [0:JOBS-1];
-  reg  [         1:0] size_reg                                 [0:JOBS-1];
-  reg  [  ADDR_W-1:0] c_base_reg                               [0:JOBS-1];
-  reg  [STRIDE_W-1:0] c_stride_reg                             [0:JOBS-1];
-  reg                 c_in_reg                                 [0:JOBS-1];
-  reg                 scale_en_reg                             [0:JOBS-1];
-  reg                 bias_en_reg                              [0:JOBS-1];
-  reg  [  ADDR_W-1:0] scale_base_reg                           [0:JOBS-1];
-  reg  [  ADDR_W-1:0] bias_base_reg                            [0:JOBS-1];
+  reg  [         DIM_W-1:0] m_reg                                    [0:JOBS-1];
+  reg  [         DIM_W-1:0] n_reg                                    [0:JOBS-1];
+  reg  [        SIZE_W-1:0] size_reg                                 [0:JOBS-1];
+  reg  [        ADDR_W-1:0] c_base_reg                               [0:JOBS-1];
+  reg  [      STRIDE_W-1:0] c_stride_reg                             [0:JOBS-1];
+  reg                       c_in_reg                                 [0:JOBS-1];
+  reg                       scale_en_reg                             [0:JOBS-1];
+  reg                       bias_en_reg                              [0:JOBS-1];
+  reg  [        ADDR_W-1:0] scale_base_reg                           [0:JOBS-1];
+  reg  [        ADDR_W-1:0] bias_base_reg                            [0:JOBS-1];
 
   // tile-row pointers: start of the current block row and the row after the last store
-  reg  [  TILE_W-1:0] first_idx_reg                            [0:JOBS-1];
-  reg  [  ADDR_W-1:0] first_ptr_reg                            [0:JOBS-1];
-  reg  [  TILE_W-1:0] end_idx_reg                              [0:JOBS-1];
-  reg  [  ADDR_W-1:0] end_ptr_reg                              [0:JOBS-1];
-  reg  [  TILE_W-1:0] last_idx_reg                             [0:JOBS-1];
-  reg                 returned_reg                             [0:JOBS-1];
+  reg  [        TILE_W-1:0] first_idx_reg                            [0:JOBS-1];
+  reg  [        ADDR_W-1:0] first_ptr_reg                            [0:JOBS-1];
+  reg  [        TILE_W-1:0] end_idx_reg                              [0:JOBS-1];
+  reg  [        ADDR_W-1:0] end_ptr_reg                              [0:JOBS-1];
+  reg  [        TILE_W-1:0] last_idx_reg                             [0:JOBS-1];
+  reg                       returned_reg                             [0:JOBS-1];
 
-  wire [         2:0] ctx_out_fmt = ctx_desc[`BMX_CTL_OUT_FMT];
-  reg  [         1:0] ctx_size;
+  wire [`BMX_OUT_FMT_W-1:0] ctx_out_fmt = ctx_desc[`BMX_CTL_OUT_FMT];
+  reg  [        SIZE_W-1:0] ctx_size;
 
   // log2 of the output element bytes
   always @(*) begin
     case (ctx_out_fmt)
-      `BMX_OUT_FP32, `BMX_OUT_INT32: ctx_size = 2'd2;
-      `BMX_OUT_BF16: ctx_size = 2'd1;
-      default: ctx_size = 2'd0;
+      `BMX_OUT_FP32, `BMX_OUT_INT32: ctx_size = `BMX_SIZE_WORD;
+      `BMX_OUT_BF16: ctx_size = `BMX_SIZE_HALF;
+      default: ctx_size = `BMX_SIZE_BYTE;
     endcase
   end
 
@@ -135,52 +144,57 @@ module bmx_agen_store (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  wire [ JOB_W-1:0] cmd_job;
-  wire [TILE_W-1:0] cmd_tm;
-  wire [TILE_W-1:0] cmd_tn0;
-  wire [       4:0] cmd_bn;
-  wire              cmd_first;
+  wire [  JOB_W-1:0] cmd_job;
+  wire [ TILE_W-1:0] cmd_tm;
+  wire [ TILE_W-1:0] cmd_tn0;
+  wire [BLOCK_W-1:0] cmd_bn;
+  wire               cmd_first;
 
   assign {cmd_job, cmd_tm, cmd_tn0, cmd_bn, cmd_first} = cmd_data;
 
   // setup: rows, segment bytes and column offset
-  reg                 s1_valid_reg;
-  reg  [   JOB_W-1:0] s1_job_reg;
-  reg  [  TILE_W-1:0] s1_tm_reg;
-  reg  [         5:0] s1_rows_reg;
-  reg  [ BYTES_W-1:0] s1_bytes_reg;
-  reg  [   OFF_W-1:0] s1_col_off_reg;
-  reg  [STRIDE_W-1:0] s1_stride_reg;
-  reg                 s1_vector_reg;
-  reg                 s1_c_in_reg;
-  reg                 scale_todo_reg;
-  reg                 bias_todo_reg;
-  reg  [  HALF_W-1:0] s1_scale_lo_reg;
-  reg  [  HALF_W-1:0] s1_scale_hi_reg;
-  reg                 s1_scale_carry_reg;
-  reg  [  HALF_W-1:0] s1_bias_lo_reg;
-  reg  [  HALF_W-1:0] s1_bias_hi_reg;
-  reg                 s1_bias_carry_reg;
-  reg  [ BYTES_W-1:0] s1_vector_bytes_reg;
+  reg s1_valid_reg;
+  reg [JOB_W-1:0] s1_job_reg;
+  reg [TILE_W-1:0] s1_tm_reg;
+  reg [VALID_W-1:0] s1_rows_reg;
+  reg [BYTES_W-1:0] s1_bytes_reg;
+  reg [OFF_W-1:0] s1_col_off_reg;
+  reg [STRIDE_W-1:0] s1_stride_reg;
+  reg s1_vector_reg;
+  reg s1_c_in_reg;
+  reg scale_todo_reg;
+  reg bias_todo_reg;
+  reg [HALF_W-1:0] s1_scale_lo_reg;
+  reg [HALF_W-1:0] s1_scale_hi_reg;
+  reg s1_scale_carry_reg;
+  reg [HALF_W-1:0] s1_bias_lo_reg;
+  reg [HALF_W-1:0] s1_bias_hi_reg;
+  reg s1_bias_carry_reg;
+  reg [BYTES_W-1:0] s1_vector_bytes_reg;
 
-  wire [   DIM_W-1:0] cmd_m_left = m_reg[cmd_job] - {cmd_tm, 5'd0};
-  wire [   DIM_W-1:0] cmd_n_left = n_reg[cmd_job] - {cmd_tn0, 5'd0};
-  wire [   DIM_W-1:0] cmd_n_span = {{(DIM_W - 10) {1'b0}}, cmd_bn, 5'd0};
-  wire [         5:0] cmd_rows = (cmd_m_left < TILE_ROWS) ? cmd_m_left[5:0] : 6'd32;
-  wire [         9:0] cmd_cols = (cmd_n_left < cmd_n_span) ? cmd_n_left[9:0] : cmd_n_span[9:0];
-  wire [         1:0] cmd_size = size_reg[cmd_job];
-  wire [ BYTES_W-1:0] cmd_bytes = {3'd0, cmd_cols} << cmd_size;
-  wire [   OFF_W-1:0] cmd_col_off = {2'd0, cmd_tn0, 5'd0} << cmd_size;
+  wire [DIM_W-1:0] cmd_m_left = m_reg[cmd_job] - {cmd_tm, {EDGE_W{1'b0}}};
+  wire [DIM_W-1:0] cmd_n_left = n_reg[cmd_job] - {cmd_tn0, {EDGE_W{1'b0}}};
+  wire [DIM_W-1:0] cmd_n_span = {{(DIM_W - COLS_W) {1'b0}}, cmd_bn, {EDGE_W{1'b0}}};
+  wire [VALID_W-1:0] cmd_rows = (cmd_m_left < TILE_ROWS) ? cmd_m_left[VALID_W-1:0] : FULL_TILE;
+  wire [COLS_W-1:0] cmd_cols = (cmd_n_left < cmd_n_span) ? cmd_n_left[COLS_W-1:0] :
+      cmd_n_span[COLS_W-1:0];
+  wire [SIZE_W-1:0] cmd_size = size_reg[cmd_job];
+  wire [BYTES_W-1:0] cmd_bytes = {{(BYTES_W - COLS_W) {1'b0}}, cmd_cols} << cmd_size;
+  wire [OFF_W-1:0] cmd_col_off = {{WORD_SHIFT{1'b0}}, cmd_tn0, {EDGE_W{1'b0}}} << cmd_size;
 
-  wire [ BYTES_W-1:0] cmd_vector_bytes = {1'b0, cmd_cols, 2'd0};
-  wire [  HALF_W-1:0] cmd_vector_off = {{(HALF_W - TILE_W - 7) {1'b0}}, cmd_tn0, 7'd0};
-  wire                cmd_vector = cmd_first && (scale_en_reg[cmd_job] || bias_en_reg[cmd_job]);
+  wire [BYTES_W-1:0] cmd_vector_bytes = {
+    {(BYTES_W - COLS_W - WORD_SHIFT) {1'b0}}, cmd_cols, {WORD_SHIFT{1'b0}}
+  };
+  wire [HALF_W-1:0] cmd_vector_off = {
+    {(HALF_W - OFF_W) {1'b0}}, cmd_tn0, {(EDGE_W + WORD_SHIFT) {1'b0}}
+  };
+  wire cmd_vector = cmd_first && (scale_en_reg[cmd_job] || bias_en_reg[cmd_job]);
 
-  wire                walk_active;
-  wire                s1_take = s1_valid_reg && !walk_active && !scale_todo_reg && !bias_todo_reg;
-  wire                s1_move = !s1_valid_reg || s1_take || poison[s1_job_reg];
-  wire                cmd_load = cmd_valid && s1_move && !poison[cmd_job];
-  wire                s1_load = s1_take && !poison[s1_job_reg];
+  wire walk_active;
+  wire s1_take = s1_valid_reg && !walk_active && !scale_todo_reg && !bias_todo_reg;
+  wire s1_move = !s1_valid_reg || s1_take || poison[s1_job_reg];
+  wire cmd_load = cmd_valid && s1_move && !poison[cmd_job];
+  wire s1_load = s1_take && !poison[s1_job_reg];
   assign cmd_pop = cmd_valid && (s1_move || poison[cmd_job]);
 
   always @(posedge clk) begin
@@ -260,8 +274,8 @@ module bmx_agen_store (
   reg walk_close_reg;
   reg [JOB_W-1:0] walk_job_reg;
   reg [TILE_W-1:0] walk_tm_reg;
-  reg [5:0] walk_rows_reg;
-  reg [4:0] walk_row_reg;
+  reg [VALID_W-1:0] walk_rows_reg;
+  reg [EDGE_W-1:0] walk_row_reg;
   reg [BYTES_W-1:0] walk_bytes_reg;
   reg [OFF_W-1:0] walk_col_off_reg;
   reg [STRIDE_W-1:0] walk_stride_reg;
@@ -278,7 +292,7 @@ module bmx_agen_store (
   reg [JOB_W-1:0] out_job_reg;
   reg [ADDR_W-1:0] out_addr_reg;
   reg [BYTES_W-1:0] out_bytes_reg;
-  reg [4:0] out_row_reg;
+  reg [EDGE_W-1:0] out_row_reg;
   reg out_last_reg;
   reg out_vector_reg;
 
@@ -287,13 +301,15 @@ module bmx_agen_store (
   wire walk_poisoned = poison[walk_job_reg];
   /* verilator lint_off UNUSEDSIGNAL */
   // a c row is at most 2 KiB, so the upper bits are zero
-  wire [BYTES_W-1:0] s1_words = (s1_bytes_reg + 13'd31) >> 5;
+  wire [BYTES_W-1:0] s1_words = (s1_bytes_reg + BEAT_LAST[BYTES_W-1:0]) >> OFFSET_W;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire walk_last = ({1'b0, walk_row_reg} == walk_rows_reg - 6'd1);
+  wire walk_last = ({1'b0, walk_row_reg} == walk_rows_reg - 1'b1);
   // a c row is read only when the ring has room for it and for one row freed out of order
-  reg [8:0] ring_free_reg;
+  reg [RING_AW:0] ring_free_reg;
   reg [RING_AW-1:0] ring_write_ptr_reg;
-  wire ring_room = (ring_free_reg >= ({2'd0, walk_words_reg} + RING_MARGIN));
+  wire [RING_AW:0] walk_ring_words = {{(RING_AW + 1 - ROW_WORDS_W) {1'b0}}, walk_words_reg};
+  wire [RING_AW:0] freed_ring_words = {{(RING_AW + 1 - ROW_WORDS_W) {1'b0}}, cin_free_words};
+  wire ring_room = (ring_free_reg >= (walk_ring_words + RING_MARGIN));
   wire walk_c_ok = !walk_c_in_reg || (read_free && ring_room);
   wire walk_step = walk_active_reg && !walk_prime_reg && !walk_poisoned && out_free && walk_c_ok;
   wire ring_take = walk_step && walk_c_in_reg;
@@ -349,7 +365,7 @@ module bmx_agen_store (
       walk_job_reg       <= s1_job_reg;
       walk_tm_reg        <= s1_tm_reg;
       walk_rows_reg      <= s1_rows_reg;
-      walk_row_reg       <= 5'd0;
+      walk_row_reg       <= {EDGE_W{1'b0}};
       walk_bytes_reg     <= s1_bytes_reg;
       walk_col_off_reg   <= s1_col_off_reg;
       walk_stride_reg    <= s1_stride_reg;
@@ -364,7 +380,7 @@ module bmx_agen_store (
       walk_addr_hi_reg    <= walk_ptr_hi_reg;
       walk_addr_carry_reg <= walk_prime_sum[HALF_W];
     end else if (walk_step) begin
-      walk_row_reg        <= walk_row_reg + 5'd1;
+      walk_row_reg        <= walk_row_reg + 1'b1;
       walk_ptr_lo_reg     <= walk_ptr_low_sum[HALF_W-1:0];
       walk_ptr_hi_reg     <= walk_ptr_hi_next;
       walk_ptr_carry_reg  <= walk_ptr_low_sum[HALF_W];
@@ -379,10 +395,10 @@ module bmx_agen_store (
       ring_free_reg      <= RING_WORDS;
       ring_write_ptr_reg <= {RING_AW{1'b0}};
     end else begin
-      ring_free_reg <= ring_free_reg + (cin_free_valid ? {2'd0, cin_free_words} : 9'd0) -
-          (ring_take ? {2'd0, walk_words_reg} : 9'd0);
+      ring_free_reg <= ring_free_reg + (cin_free_valid ? freed_ring_words : {(RING_AW + 1) {1'b0}}) -
+          (ring_take ? walk_ring_words : {(RING_AW + 1) {1'b0}});
       if (ring_take) begin
-        ring_write_ptr_reg <= ring_write_ptr_reg + {1'b0, walk_words_reg};
+        ring_write_ptr_reg <= ring_write_ptr_reg + walk_ring_words[RING_AW-1:0];
       end
     end
   end
@@ -485,7 +501,7 @@ module bmx_agen_store (
       out_bytes_reg <= walk_bytes_reg;
       out_row_reg <= walk_row_reg;
       out_last_reg <= walk_last;
-      out_vector_reg <= walk_vector_reg && (walk_row_reg == 5'd0);
+      out_vector_reg <= walk_vector_reg && (walk_row_reg == {EDGE_W{1'b0}});
     end
   end
 

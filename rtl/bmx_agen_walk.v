@@ -63,10 +63,13 @@ module bmx_agen_walk (
   localparam COUNT_W = `BMX_ISSUE_W;
   localparam DEST_ADDR_W = `BMX_DEST_ADDR_W;
   localparam HALF_W = ADDR_W / 2;
-  localparam PAGE_W = 12;
+  localparam PAGE_W = `BMX_PAGE_W;
+  localparam OFFSET_W = `BMX_BEAT_OFFSET_W;
+  localparam PAGE_BEATS_W = PAGE_W - OFFSET_W + 1;
+  localparam SCALE_WORD_W = `BMX_SCALE_WORD_W;
   localparam RUN_W = 5;
   localparam RUN_MAX = `BMX_MAX_BURST;
-  localparam [DEST_ADDR_W-1:0] SCALE_GROUP_STEP = 12'd16;
+  localparam [DEST_ADDR_W-1:0] SCALE_GROUP_STEP = 16;
 
   // run fields
   reg                   active_reg;
@@ -119,17 +122,18 @@ module bmx_agen_walk (
 
   genvar g;
 
-  wire scale = kind_reg[1];
+  wire scale = kind_reg[`BMX_KIND_SCALE_BIT];
   wire poisoned = poison[job_reg];
   wire out_poisoned = poison[out_job_reg];
   wire out_free = !out_valid_reg || rq_ready || out_poisoned;
   wire step = active_reg && !poisoned && out_free;
-  wire [BANK_W-1:0] wrap = kind_reg[0] ? `BMX_B_BANK_OFFSET : `BMX_A_BANK_OFFSET;
+  wire [BANK_W-1:0] wrap = kind_reg[`BMX_KIND_B_BIT] ? `BMX_B_BANK_OFFSET : `BMX_A_BANK_OFFSET;
 
   // words up to the next 4 KiB boundary and up to a full burst
-  wire [7:0] page_room = {1'b0, ~addr_lo_reg[PAGE_W-1:5]} + {7'd0, !unaligned_reg};
+  wire [PAGE_BEATS_W-1:0] page_room = {1'b0, ~addr_lo_reg[PAGE_W-1:OFFSET_W]} +
+      {{(PAGE_BEATS_W - 1) {1'b0}}, !unaligned_reg};
   wire [RUN_W-1:0] burst_room = unaligned_reg ? RUN_MAX[RUN_W-1:0] - 1'b1 : RUN_MAX[RUN_W-1:0];
-  wire [RUN_W-1:0] room = (page_room < {3'd0, burst_room}) ? page_room[RUN_W-1:0] : burst_room;
+  wire [RUN_W-1:0] room = (page_room < {{(PAGE_BEATS_W - RUN_W) {1'b0}}, burst_room}) ? page_room[RUN_W-1:0] : burst_room;
 
   // whole rows that fit in the room; the multiples of the pitch are kept per run so that
   // no product is formed here
@@ -199,12 +203,12 @@ module bmx_agen_walk (
     end
   end
 
-  wire [BYTES_W-1:0] req_bytes = coalesce_reg ? {{(BYTES_W - RUN_W - 5) {1'b0}}, req_words, 5'd0} :
+  wire [BYTES_W-1:0] req_bytes = coalesce_reg ? {{(BYTES_W - RUN_W - OFFSET_W) {1'b0}}, req_words, {OFFSET_W{1'b0}}} :
       {{(BYTES_W - ROWS_W) {1'b0}}, row_bytes_reg};
 
   // pointer step: a row stride, or the words of a coalesced request, split at bit 24 with the
   // high carry paid one step later, and carry-select at bit 12 in the low half
-  wire [PAGE_W-1:0] step_low = coalesce_reg ? {{(PAGE_W - RUN_W - 5) {1'b0}}, req_words, 5'd0} :
+  wire [PAGE_W-1:0] step_low = coalesce_reg ? {{(PAGE_W - RUN_W - OFFSET_W) {1'b0}}, req_words, {OFFSET_W{1'b0}}} :
       stride_reg[PAGE_W-1:0];
   wire [HALF_W-PAGE_W-1:0] step_mid = stride_reg[HALF_W-1:PAGE_W];
   wire [STRIDE_W-HALF_W-1:0] step_high = stride_reg[STRIDE_W-1:HALF_W];
@@ -255,27 +259,27 @@ module bmx_agen_walk (
 
   always @(posedge clk) begin
     if (run_load) begin
-      job_reg        <= run_job;
-      kind_reg       <= run_kind;
-      half_reg       <= run_half;
-      pitch_reg      <= run_pitch;
-      left_reg       <= run_rows;
-      row_bytes_reg  <= run_row_bytes;
-      stride_reg     <= run_stride;
-      end_idx_reg    <= run_start_idx + {{(DIM_W - ROWS_W) {1'b0}}, run_rows};
-      coalesce_reg   <= run_coalesce;
-      ptr_lo_reg     <= run_ptr[HALF_W-1:0];
-      ptr_hi_reg     <= run_ptr[ADDR_W-1:HALF_W];
-      ptr_carry_reg  <= 1'b0;
-      addr_lo_reg    <= run_addr_low;
-      addr_hi_reg    <= run_ptr[ADDR_W-1:HALF_W];
+      job_reg <= run_job;
+      kind_reg <= run_kind;
+      half_reg <= run_half;
+      pitch_reg <= run_pitch;
+      left_reg <= run_rows;
+      row_bytes_reg <= run_row_bytes;
+      stride_reg <= run_stride;
+      end_idx_reg <= run_start_idx + {{(DIM_W - ROWS_W) {1'b0}}, run_rows};
+      coalesce_reg <= run_coalesce;
+      ptr_lo_reg <= run_ptr[HALF_W-1:0];
+      ptr_hi_reg <= run_ptr[ADDR_W-1:HALF_W];
+      ptr_carry_reg <= 1'b0;
+      addr_lo_reg <= run_addr_low;
+      addr_hi_reg <= run_ptr[ADDR_W-1:HALF_W];
       addr_carry_reg <= run_addr_carry;
-      unaligned_reg  <= (run_addr_low[4:0] != 5'd0);
-      row_mod_reg    <= {BANK_W{1'b0}};
-      bank_reg       <= run_kind[0] ? `BMX_B_BANK_OFFSET : `BMX_A_BANK_OFFSET;
-      word_reg       <= run_base;
-      scale_dest_reg <= {4'd0, run_half, 7'd0};
-      count_reg      <= {COUNT_W{1'b0}};
+      unaligned_reg <= (run_addr_low[OFFSET_W-1:0] != {OFFSET_W{1'b0}});
+      row_mod_reg <= {BANK_W{1'b0}};
+      bank_reg <= run_kind[`BMX_KIND_B_BIT] ? `BMX_B_BANK_OFFSET : `BMX_A_BANK_OFFSET;
+      word_reg <= run_base;
+      scale_dest_reg <= {{(DEST_ADDR_W - SCALE_WORD_W - 1) {1'b0}}, run_half, {SCALE_WORD_W{1'b0}}};
+      count_reg <= {COUNT_W{1'b0}};
     end else if (step) begin
       ptr_lo_reg     <= {ptr_mid_next[HALF_W-PAGE_W-1:0], ptr_low_sum[PAGE_W-1:0]};
       ptr_hi_reg     <= ptr_hi_next;

@@ -236,6 +236,8 @@
 `define BMX_LD_B 2'd1
 `define BMX_LD_SCALE_A 2'd2
 `define BMX_LD_SCALE_B 2'd3
+`define BMX_KIND_B_BIT 0
+`define BMX_KIND_SCALE_BIT 1
 
 // scale and nan constants
 `define BMX_E8M0_ONE 8'd127
