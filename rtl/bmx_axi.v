@@ -109,24 +109,24 @@ module bmx_axi (
     end
   end
 
-  wire                          ctx_push;
-  wire [         `BMX_ID_W-1:0] ctx_id;
-  wire [`BMX_BEAT_OFFSET_W-1:0] ctx_offset;
-  wire [  `BMX_REQ_BEATS_W-1:0] ctx_beats;
-  wire                          ctx_tail;
-  wire [        `BMX_JOB_W-1:0] ctx_job;
-  wire [       `BMX_DEST_W-1:0] ctx_dest;
-  wire [  `BMX_DEST_ADDR_W-1:0] ctx_dest_addr;
-  wire [      `BMX_PITCH_W-1:0] ctx_pitch;
-  wire [  `BMX_HALF_BANK_W-1:0] ctx_wrap_bank;
-  wire [               IDS-1:0] trunc;
-  wire [             IDS*8-1:0] trunc_beats;
-  wire [               IDS-1:0] trunc_busy;
-  wire                          burst_done;
-  wire [         `BMX_ID_W-1:0] burst_done_id;
-  wire                          issue_idle;
-  wire                          data_idle;
-  wire                          write_idle;
+  wire                            ctx_push;
+  wire [           `BMX_ID_W-1:0] ctx_id;
+  wire [  `BMX_BEAT_OFFSET_W-1:0] ctx_offset;
+  wire [    `BMX_REQ_BEATS_W-1:0] ctx_beats;
+  wire                            ctx_tail;
+  wire [          `BMX_JOB_W-1:0] ctx_job;
+  wire [         `BMX_DEST_W-1:0] ctx_dest;
+  wire [    `BMX_DEST_ADDR_W-1:0] ctx_dest_addr;
+  wire [        `BMX_PITCH_W-1:0] ctx_pitch;
+  wire [    `BMX_HALF_BANK_W-1:0] ctx_wrap_bank;
+  wire [                 IDS-1:0] trunc;
+  wire [IDS*`BMX_REQ_BEATS_W-1:0] trunc_beats;
+  wire [                 IDS-1:0] trunc_busy;
+  wire                            burst_done;
+  wire [           `BMX_ID_W-1:0] burst_done_id;
+  wire                            issue_idle;
+  wire                            data_idle;
+  wire                            write_idle;
 
   bmx_axi_rd_issue u_rd_issue (
       .clk          (clk),
@@ -247,13 +247,13 @@ module bmx_axi (
   // fixed burst attributes
   assign m_axi_arsize = `BMX_AXI_SIZE_32B;
   assign m_axi_arburst = `BMX_AXI_BURST_INCR;
-  assign m_axi_arcache = 4'b0011;
-  assign m_axi_arprot = 3'b000;
+  assign m_axi_arcache = `BMX_AXI_CACHE_NORMAL;
+  assign m_axi_arprot = `BMX_AXI_PROT_DATA;
   assign m_axi_awid = {`BMX_ID_W{1'b0}};
   assign m_axi_awsize = `BMX_AXI_SIZE_32B;
   assign m_axi_awburst = `BMX_AXI_BURST_INCR;
-  assign m_axi_awcache = 4'b0011;
-  assign m_axi_awprot = 3'b000;
+  assign m_axi_awcache = `BMX_AXI_CACHE_NORMAL;
+  assign m_axi_awprot = `BMX_AXI_PROT_DATA;
 
   assign axi_idle = issue_idle && data_idle && write_idle;
 

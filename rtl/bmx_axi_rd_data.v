@@ -24,9 +24,9 @@ module bmx_axi_rd_data (
     input wire [      `BMX_PITCH_W-1:0] ctx_pitch,
     input wire [  `BMX_HALF_BANK_W-1:0] ctx_wrap_bank,
 
-    input  wire [  `BMX_RD_IDS-1:0] trunc,
-    input  wire [`BMX_RD_IDS*8-1:0] trunc_beats,
-    output wire [  `BMX_RD_IDS-1:0] trunc_busy,
+    input wire [`BMX_RD_IDS-1:0] trunc,
+    input wire [`BMX_RD_IDS*`BMX_REQ_BEATS_W-1:0] trunc_beats,
+    output wire [`BMX_RD_IDS-1:0] trunc_busy,
 
     output wire                 burst_done,
     output wire [`BMX_ID_W-1:0] burst_done_id,
@@ -60,6 +60,10 @@ module bmx_axi_rd_data (
   localparam BANK_W = `BMX_HALF_BANK_W;
   localparam WORD_W = `BMX_BANK_AW;
   localparam CURSOR_W = DEST_ADDR_W + WORD_W + PITCH_W;
+  localparam BYTE_W = 8;
+  localparam INDEX_W = 32;
+  localparam CTX_PTR_W = $clog2(`BMX_RD_BURSTS_PER_ID);
+  localparam [CTX_PTR_W:0] CTX_ONE = 1;
 
   // context fields
   localparam C_WRAP = 0;
@@ -256,13 +260,13 @@ module bmx_axi_rd_data (
       wire here = beat_go && (s1_id_reg == g);
       wire ctx_valid;
       wire [C_W-1:0] ctx_head;
-      wire [2:0] ctx_level;
+      wire [CTX_PTR_W:0] ctx_level;
       /* verilator lint_off UNUSEDSIGNAL */  // the pin rule keeps a free entry, the checker watches it
       wire ctx_ready;
       /* verilator lint_on UNUSEDSIGNAL */
 
       // a truncated request is the newest on its id, so it is the head once the level is 1
-      wire trunc_head = trunc_reg && (ctx_level == 3'd1);
+      wire trunc_head = trunc_reg && (ctx_level == CTX_ONE);
 
       // head fields
       wire [OFFSET_W-1:0] head_offset = ctx_head[C_OFFSET+:OFFSET_W];
@@ -324,7 +328,7 @@ module bmx_axi_rd_data (
       bmx_fifo #(
           .WIDTH(C_W),
           .DEPTH(`BMX_RD_BURSTS_PER_ID),
-          .PTR_W(2)
+          .PTR_W(CTX_PTR_W)
       ) u_ctx (
           .clk    (clk),
           .rst_n  (rst_n),
@@ -361,7 +365,7 @@ module bmx_axi_rd_data (
         trunc_beats_next = trunc_beats_reg;
         if (trunc[g]) begin
           trunc_next = 1'b1;
-          trunc_beats_next = trunc_beats[g*8+:8];
+          trunc_beats_next = trunc_beats[g*BEATS_W+:BEATS_W];
         end
         if (pop && trunc_head) begin
           trunc_next = 1'b0;
@@ -416,8 +420,9 @@ module bmx_axi_rd_data (
 
   always @(*) begin : shifted_logic
     integer byte_index;
-    for (byte_index = 0; byte_index < DATA_W / 8; byte_index = byte_index + 1) begin
-      shifted[byte_index*8+:8] = shift_pair[(byte_index+{27'd0, s2_shift_reg})*8+:8];
+    for (byte_index = 0; byte_index < DATA_W / BYTE_W; byte_index = byte_index + 1) begin
+      shifted[byte_index*BYTE_W+:BYTE_W] =
+          shift_pair[(byte_index+{{(INDEX_W - OFFSET_W) {1'b0}}, s2_shift_reg})*BYTE_W+:BYTE_W];
     end
   end
   wire word_out = s2_valid_reg && s2_word_reg;

@@ -44,9 +44,9 @@ module bmx_axi_rd_issue (
     output wire [  `BMX_HALF_BANK_W-1:0] ctx_wrap_bank,
 
     // truncation of poisoned requests, one flag and beat count per id
-    output wire [  `BMX_RD_IDS-1:0] trunc,
-    output wire [`BMX_RD_IDS*8-1:0] trunc_beats,
-    input  wire [  `BMX_RD_IDS-1:0] trunc_busy,
+    output wire [`BMX_RD_IDS-1:0] trunc,
+    output wire [`BMX_RD_IDS*`BMX_REQ_BEATS_W-1:0] trunc_beats,
+    input wire [`BMX_RD_IDS-1:0] trunc_busy,
 
     // last beat of a burst processed by the data side
     input wire                 burst_done,
@@ -60,16 +60,22 @@ module bmx_axi_rd_issue (
   localparam JOB_W = `BMX_JOB_W;
   localparam DEST_W = `BMX_DEST_W;
   localparam DEST_ADDR_W = `BMX_DEST_ADDR_W;
-  localparam OFFSET_W = 5;
+  localparam OFFSET_W = `BMX_BEAT_OFFSET_W;
   localparam BEAT_ADDR_W = `BMX_ADDR_W - OFFSET_W;
-  localparam BEATS_W = 8;
-  localparam LEN_W = 5;
-  localparam COUNT_W = 3;
-  localparam PITCH_W = 5;
-  localparam BANK_W = 3;
-  localparam PAGE_BEATS = 8'd128;
-  localparam MAX_BURST = 5'd16;
+  localparam BYTES_W = `BMX_BYTES_W;
+  localparam BEATS_W = `BMX_REQ_BEATS_W;
+  localparam LEN_W = `BMX_BURST_LEN_W + 1;
   localparam BURSTS_PER_ID = `BMX_RD_BURSTS_PER_ID;
+  localparam COUNT_W = $clog2(BURSTS_PER_ID + 1);
+  localparam PITCH_W = `BMX_PITCH_W;
+  localparam BANK_W = `BMX_HALF_BANK_W;
+  localparam PAGE_BEAT_W = `BMX_PAGE_W - OFFSET_W;
+  localparam QUEUE_PTR_W = 1;
+  localparam [BEATS_W-1:0] PAGE_BEATS = 1 << PAGE_BEAT_W;
+  localparam [LEN_W-1:0] MAX_BURST = `BMX_MAX_BURST;
+  localparam [OFFSET_W:0] BEAT_BYTES = `BMX_BEAT_BYTES;
+  localparam [COUNT_W-1:0] LEVEL_ONE = 1;
+  localparam [COUNT_W-1:0] LEVEL_TWO = 2;
 
   // port hold register fields
   localparam RQ_PITCH = BANK_W;
@@ -174,11 +180,13 @@ module bmx_axi_rd_issue (
 
   // beats on the bus and whether the last word sits in the last beat alone
   wire [OFFSET_W-1:0] in_offset = in_addr[OFFSET_W-1:0];
-  wire [5:0] in_last_bytes = (in_bytes[4:0] == 5'd0) ? 6'd32 : {1'b0, in_bytes[4:0]};
-  wire [BEATS_W-1:0] in_words = in_bytes[12:5] + {7'd0, (in_bytes[4:0] != 5'd0)};
-  wire [6:0] in_last_end = {2'b00, in_offset} + {1'b0, in_last_bytes};
-  wire in_tail = (in_offset != 5'd0) && (in_last_end <= 7'd32);
-  wire [BEATS_W-1:0] in_beats = in_words + {7'd0, (in_offset != 5'd0) && !in_tail};
+  wire in_part = (in_bytes[OFFSET_W-1:0] != {OFFSET_W{1'b0}});
+  wire in_unaligned = (in_offset != {OFFSET_W{1'b0}});
+  wire [OFFSET_W:0] in_last_bytes = in_part ? {1'b0, in_bytes[OFFSET_W-1:0]} : BEAT_BYTES;
+  wire [BEATS_W-1:0] in_words = in_bytes[BYTES_W-1:OFFSET_W] + {{(BEATS_W - 1) {1'b0}}, in_part};
+  wire [OFFSET_W+1:0] in_last_end = {2'b00, in_offset} + {1'b0, in_last_bytes};
+  wire in_tail = in_unaligned && (in_last_end <= {1'b0, BEAT_BYTES});
+  wire [BEATS_W-1:0] in_beats = in_words + {{(BEATS_W - 1) {1'b0}}, in_unaligned && !in_tail};
 
   wire [Q_W-1:0] queue_in_data = {
     in_addr[`BMX_ADDR_W-1:OFFSET_W],
@@ -223,11 +231,11 @@ module bmx_axi_rd_issue (
     end
   end
 
-  wire           queue_valid;
-  wire           queue_pop;
-  wire [Q_W-1:0] queue_data;
+  wire                 queue_valid;
+  wire                 queue_pop;
+  wire [      Q_W-1:0] queue_data;
   /* verilator lint_off UNUSEDSIGNAL */  // watched by the checker
-  wire [    1:0] queue_level;
+  wire [QUEUE_PTR_W:0] queue_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bmx_fifo #(
@@ -274,9 +282,9 @@ module bmx_axi_rd_issue (
     integer id;
     for (id = 0; id < IDS; id = id + 1) begin
       pin_free[id]   = !slot_valid[id] && !trunc_busy[id] && !count_full[id];
-      pin_level0[id] = pin_free[id] && (count_flat[id*COUNT_W+:COUNT_W] == 3'd0);
-      pin_level1[id] = pin_free[id] && (count_flat[id*COUNT_W+:COUNT_W] == 3'd1);
-      pin_level2[id] = pin_free[id] && (count_flat[id*COUNT_W+:COUNT_W] == 3'd2);
+      pin_level0[id] = pin_free[id] && (count_flat[id*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}});
+      pin_level1[id] = pin_free[id] && (count_flat[id*COUNT_W+:COUNT_W] == LEVEL_ONE);
+      pin_level2[id] = pin_free[id] && (count_flat[id*COUNT_W+:COUNT_W] == LEVEL_TWO);
     end
     if (|pin_level0) begin
       pin_candidates = pin_level0;
@@ -403,8 +411,8 @@ module bmx_axi_rd_issue (
       wire done = (burst_done && (burst_done_id == g));
       wire poisoned = valid_reg && !host_reg && poison[ctx_reg[C_JOB+:JOB_W]];
       wire [BEATS_W-1:0] limit = (left_reg < room_reg) ? left_reg : room_reg;
-      wire [LEN_W-1:0] len = (limit > {3'd0, MAX_BURST}) ? MAX_BURST : limit[LEN_W-1:0];
-      wire last_burst = (left_reg == {3'd0, len});
+      wire [LEN_W-1:0] len = (limit > {{(BEATS_W - LEN_W) {1'b0}}, MAX_BURST}) ? MAX_BURST : limit[LEN_W-1:0];
+      wire last_burst = (left_reg == {{(BEATS_W - LEN_W) {1'b0}}, len});
 
       assign slot_valid[g] = valid_reg;
       assign slot_first[g] = first_reg;
@@ -417,7 +425,7 @@ module bmx_axi_rd_issue (
 
       // a poisoned slot that has issued bursts reports how many beats will return
       assign trunc[g] = poisoned && !first_reg;
-      assign trunc_beats[g*8+:8] = ctx_reg[C_BEATS+:BEATS_W] - left_reg;
+      assign trunc_beats[g*BEATS_W+:BEATS_W] = ctx_reg[C_BEATS+:BEATS_W] - left_reg;
 
       always @(*) begin
         valid_next = valid_reg;
@@ -440,14 +448,15 @@ module bmx_axi_rd_issue (
           host_next  = queue_data[Q_HOST];
           addr_next  = queue_data[Q_ADDR+:BEAT_ADDR_W];
           left_next  = queue_data[Q_BEATS+:BEATS_W];
-          room_next  = PAGE_BEATS - {1'b0, queue_data[Q_ADDR+:7]};
+          room_next  = PAGE_BEATS - {1'b0, queue_data[Q_ADDR+:PAGE_BEAT_W]};
           ctx_next   = queue_data[Q_ADDR-1:Q_WRAP];
         end else if (picked) begin
           first_next = 1'b0;
-          busy_next  = !last_burst;
+          busy_next = !last_burst;
           valid_next = !last_burst;
-          left_next  = left_reg - {3'd0, len};
-          room_next  = (room_reg == {3'd0, len}) ? PAGE_BEATS : room_reg - {3'd0, len};
+          left_next = left_reg - {{(BEATS_W - LEN_W) {1'b0}}, len};
+          room_next  = (room_reg == {{(BEATS_W - LEN_W) {1'b0}}, len}) ? PAGE_BEATS :
+              room_reg - {{(BEATS_W - LEN_W) {1'b0}}, len};
         end else if (poisoned) begin
           valid_next = 1'b0;
         end

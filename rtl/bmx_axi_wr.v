@@ -53,23 +53,28 @@ module bmx_axi_wr (
   localparam STRB_W = `BMX_STRB_W;
   localparam JOB_W = `BMX_JOB_W;
   localparam JOBS = `BMX_JOBS;
-  localparam OFFSET_W = 5;
+  localparam OFFSET_W = `BMX_BEAT_OFFSET_W;
   localparam BEAT_ADDR_W = `BMX_ADDR_W - OFFSET_W;
   localparam LEN_W = `BMX_BURST_LEN_W;
-  localparam BUF_BEATS = 32;
   localparam BUF_AW = 5;
+  localparam BUF_BEATS = 1 << BUF_AW;
   localparam BUF_W = STRB_W + DATA_W;
   localparam HDR_W = BEAT_ADDR_W + LEN_W + JOB_W + 1;
   localparam ORDER_W = LEN_W + 2;
-  localparam HDR_DEPTH = 8;
+  localparam HDR_PTR_W = 3;
+  localparam HDR_DEPTH = 1 << HDR_PTR_W;
   localparam OUT_MAX = `BMX_WR_BURSTS;
-  localparam OUT_W = 4;
+  localparam OUT_PTR_W = $clog2(OUT_MAX);
+  localparam OUT_W = $clog2(OUT_MAX + 1);
   localparam PEND_W = 5;
   localparam WOUT_W = DATA_W + STRB_W + 1;
+  localparam WOUT_PTR_W = 2;
+  localparam WOUT_DEPTH = 4;
 
-  localparam REC_EMPTY = 2'd0;
-  localparam REC_WAIT_AW = 2'd1;
-  localparam REC_WAIT_W = 2'd2;
+  localparam REC_STATE_W = 2;
+  localparam [REC_STATE_W-1:0] REC_EMPTY = 0;
+  localparam [REC_STATE_W-1:0] REC_WAIT_AW = 1;
+  localparam [REC_STATE_W-1:0] REC_WAIT_W = 2;
 
   // burst headers
   wire hdr_ready;
@@ -77,7 +82,7 @@ module bmx_axi_wr (
   wire hdr_pop;
   wire [HDR_W-1:0] hdr_data;
   /* verilator lint_off UNUSEDSIGNAL */  // watched by the checker
-  wire [3:0] hdr_level;
+  wire [HDR_PTR_W:0] hdr_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign wq_ready = rst_n && hdr_ready;
@@ -86,7 +91,7 @@ module bmx_axi_wr (
   bmx_fifo #(
       .WIDTH(HDR_W),
       .DEPTH(HDR_DEPTH),
-      .PTR_W(3)
+      .PTR_W(HDR_PTR_W)
   ) u_hdr (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -136,8 +141,8 @@ module bmx_axi_wr (
   );
 
   // completion record
-  reg [1:0] rec_state_reg;
-  reg [1:0] rec_state_next;
+  reg [REC_STATE_W-1:0] rec_state_reg;
+  reg [REC_STATE_W-1:0] rec_state_next;
   reg [BEAT_ADDR_W-1:0] rec_addr_reg;
   reg [DATA_W-1:0] rec_data_reg;
 
@@ -180,17 +185,17 @@ module bmx_axi_wr (
   // both queues hold at most the outstanding bursts and dropped ones, the
   // checker watches them
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] worder_level;
+  wire [OUT_PTR_W:0] worder_level;
   wire border_valid;
   wire border_ready;
-  wire [3:0] border_level;
+  wire [OUT_PTR_W:0] border_level;
   /* verilator lint_on UNUSEDSIGNAL */
   wire b_fire = m_axi_bvalid && m_axi_bready;
 
   bmx_fifo #(
       .WIDTH(ORDER_W),
       .DEPTH(OUT_MAX),
-      .PTR_W(3)
+      .PTR_W(OUT_PTR_W)
   ) u_worder (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -207,7 +212,7 @@ module bmx_axi_wr (
   bmx_fifo #(
       .WIDTH(JOB_W + 1),
       .DEPTH(OUT_MAX),
-      .PTR_W(3)
+      .PTR_W(OUT_PTR_W)
   ) u_border (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -228,7 +233,7 @@ module bmx_axi_wr (
   reg fetch_rec_reg;
   reg fetch_last_reg;
 
-  wire [2:0] wout_level;
+  wire [WOUT_PTR_W:0] wout_level;
   wire wout_ready;
   wire worder_rec = worder_data[LEN_W+1];
   wire worder_drop = worder_data[LEN_W];
@@ -237,7 +242,8 @@ module bmx_axi_wr (
   assign rec_direct = issue_rec && !worder_valid && !fetch_valid_reg && wout_ready;
   wire [DATA_W-1:0] rec_beat = rec_in ? rec_data : rec_data_reg;
   wire [LEN_W-1:0] worder_len = worder_data[LEN_W-1:0];
-  wire fetch = worder_valid && (worder_drop || (({1'b0, wout_level} + {3'd0, fetch_valid_reg}) < 4'd4));
+  wire fetch = worder_valid && (worder_drop || (({1'b0, wout_level} + {{(WOUT_PTR_W + 1) {1'b0}}, fetch_valid_reg}) <
+      {1'b0, WOUT_DEPTH[WOUT_PTR_W:0]}));
   wire fetch_last = worder_rec || (fetch_beat_reg == worder_len);
 
   assign buf_read   = fetch && !worder_rec;
@@ -251,8 +257,8 @@ module bmx_axi_wr (
 
   bmx_fifo #(
       .WIDTH(WOUT_W),
-      .DEPTH(4),
-      .PTR_W(2)
+      .DEPTH(WOUT_DEPTH),
+      .PTR_W(WOUT_PTR_W)
   ) u_wout (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -369,7 +375,7 @@ module bmx_axi_wr (
 
   wire b_rec = border_data[JOB_W];
   wire [JOB_W-1:0] b_job = border_data[JOB_W-1:0];
-  wire [1:0] b_resp = (m_axi_bresp == `BMX_RESP_EXOKAY) ? `BMX_RESP_OKAY : m_axi_bresp;
+  wire [`BMX_RESP_W-1:0] b_resp = (m_axi_bresp == `BMX_RESP_EXOKAY) ? `BMX_RESP_OKAY : m_axi_bresp;
 
   assign m_axi_bready = rst_n;
 
