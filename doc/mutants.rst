@@ -121,6 +121,10 @@ unit testbench) are part of the regression. The results come from one
 were run again on their own after the idle watchdog was added, because with
 the cycle limit alone a hung mutant ran for most of an hour in the
 unoptimized build.
+Rows 3, 29 and 33 were also run again on their own
+(``scripts/mutant_run.py 3 29 33``) after the widths and constants in their
+lines were given names. Their old and new text follow the renamed line, and
+the fault is the same. All three were killed by the tests listed for them.
 
 A top-level mutant test runs with two watchdogs of the testbench: a cycle
 limit of 400,000 cycles, about six times the longest test of the table
