@@ -26,6 +26,7 @@
 `define BMX_BEAT_BYTES 32
 `define BMX_BEAT_OFFSET_W 5
 `define BMX_BYTES_W 13
+`define BMX_PAGE_W 12
 `define BMX_REQ_BEATS_W 8
 `define BMX_BURST_LEN_W 4
 `define BMX_RESP_W 2
@@ -35,10 +36,13 @@
 `define BMX_AXI_PROT_W 3
 `define BMX_AXI_SIZE_32B 3'd5
 `define BMX_AXI_BURST_INCR 2'b01
+`define BMX_AXI_CACHE_NORMAL 4'b0011
+`define BMX_AXI_PROT_DATA 3'b000
 `define BMX_RESP_OKAY 2'b00
 `define BMX_RESP_EXOKAY 2'b01
 `define BMX_RESP_SLVERR 2'b10
 `define BMX_RESP_DECERR 2'b11
+`define BMX_RESP_ERROR_BIT 1
 
 // register port
 `define BMX_REG_ADDR_W 12
@@ -61,12 +65,21 @@
 `define BMX_KP_MAX 256
 `define BMX_HALF_BANK_W 3
 `define BMX_HALF_STATE_W 2
+`define BMX_HALF_FREE 2'd0
+`define BMX_HALF_LOADING 2'd1
+`define BMX_HALF_LOADED 2'd2
+`define BMX_HALF_COMPUTING 2'd3
 `define BMX_SCALE_AW 8
 `define BMX_SCALE_WORD_W 7
 
 // accumulator
 `define BMX_SLOTS 16
 `define BMX_SLOT_W 4
+`define BMX_SLOT_STATE_W 2
+`define BMX_SLOT_FREE 2'd0
+`define BMX_SLOT_ACCUMULATING 2'd1
+`define BMX_SLOT_DONE 2'd2
+`define BMX_SLOT_DRAINING 2'd3
 `define BMX_ACC_WORDS 64
 `define BMX_ACC_AW 6
 `define BMX_ACC_WORDS_PER_TILE_ROW 4
@@ -94,6 +107,14 @@
 // epilogue staging buffer and c rows
 `define BMX_STAGE_AW 8
 `define BMX_ROW_BEATS_W 7
+`define BMX_CIN_AW 8
+`define BMX_VEC_AW 6
+
+// output element size, log2 of its bytes
+`define BMX_SIZE_W 2
+`define BMX_SIZE_BYTE 2'd0
+`define BMX_SIZE_HALF 2'd1
+`define BMX_SIZE_WORD 2'd2
 
 // input formats (descriptor control bits 2:0)
 `define BMX_IN_FMT_W 3
@@ -217,6 +238,8 @@
 `define BMX_LD_B 2'd1
 `define BMX_LD_SCALE_A 2'd2
 `define BMX_LD_SCALE_B 2'd3
+`define BMX_KIND_B_BIT 0
+`define BMX_KIND_SCALE_BIT 1
 
 // scale and nan constants
 `define BMX_E8M0_ONE 8'd127
