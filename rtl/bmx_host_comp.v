@@ -308,7 +308,9 @@ module bmx_host_comp (
 
   // fetch side
   assign fetch_enable = (state_reg == ST_RUN) && enable;
-  assign hand_enable = (state_reg == ST_RUN) && !done_error;
+  // a job offered while an error done waits is discarded by the sequencer, which accepts no
+  // job until it has reported, so the offer need not wait for done_code
+  assign hand_enable = (state_reg == ST_RUN);
   assign clear = descriptor_halt || flush_halt || fatal_halt || restart;
   assign clear_index = head_reg;
 

@@ -112,17 +112,13 @@ module bmx_host_fetch (
                    !rdone_addr[0];
   wire [SLOT_W-1:0] rdone_slot = rdone_addr[SLOT_W:1];
 
-  // validation in ring order; a descriptor whose read completes at the head starts its check
-  // in the same cycle, with its last word taken from the bus
-  wire check_arrive = rdone_hit && (rdone_slot == check_ptr_reg) &&
-                      (slot_state_reg[check_ptr_reg] == SLOT_WAIT);
-  wire check_high_bus = rw_hit && rw_addr[0] && (rw_slot == check_ptr_reg);
-  assign check_start = check_idle && !clear &&
-                       ((slot_state_reg[check_ptr_reg] == SLOT_LOADED) || check_arrive);
-  assign check_desc = {
-    check_high_bus ? rw_data : slot_high_reg[check_ptr_reg], slot_low_reg[check_ptr_reg]
-  };
-  assign check_read_error = check_arrive ? rdone_resp[1] : slot_resp_reg[check_ptr_reg][1];
+  // validation in ring order
+  // the check starts from the stored words a cycle after the read completes, so that no read
+  // data port reaches the extent multipliers. clear is left out because it empties the check
+  // pipeline in that cycle anyway
+  assign check_start = check_idle && (slot_state_reg[check_ptr_reg] == SLOT_LOADED);
+  assign check_desc = {slot_high_reg[check_ptr_reg], slot_low_reg[check_ptr_reg]};
+  assign check_read_error = slot_resp_reg[check_ptr_reg][1];
 
   // hand-over
   wire hand_checked = (slot_state_reg[hand_ptr_reg] == SLOT_CHECKED);
