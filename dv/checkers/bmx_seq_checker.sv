@@ -141,11 +141,14 @@ module bmx_seq_checker (
 
   // handshakes hold their payload
   a_job_hold :
-  // the host may withdraw an offer while an error done is offered or an abort
-  // is under way
+  // the host may withdraw an offer once an abort is under way
   assert property (job_valid && !job_ready |=> (job_valid && $stable(
       job_desc
-  )) || (done_valid && (done_code != `BMX_ERR_NONE)) || job_abort || aborting);
+  )) || job_abort || aborting);
+  // the host keeps offering jobs while an error done waits, and relies on
+  // every one of them being taken and discarded
+  a_job_discard_reporting :
+  assert property (done_valid && (done_code != `BMX_ERR_NONE) |-> job_ready && !accept);
   a_ld_hold :
   assert property (ld_valid && !ld_ready |=> ld_valid && $stable(
       {ld_job, ld_kind, ld_half, ld_tm0, ld_tn0, ld_bm, ld_bn, ld_k0, ld_kv, ld_pitch, ld_base}

@@ -511,6 +511,9 @@ module bmx_seq_formal (
     if (rst_n && !init_reg) begin
       // no good done for a job that has seen an error response
       a_done_clean : assert (!(done_valid && done_code == `BMX_ERR_NONE) || !error_now[oldest_reg]);
+      // every job offered while an error done waits is taken and discarded
+      a_error_done_discard :
+      assert (!(done_valid && done_code != `BMX_ERR_NONE) || (job_ready && !dut.accept));
     end
   end
 `else
