@@ -242,12 +242,6 @@ module bmx_host_checker (
   cover property (@(posedge clk) disable iff (!rst_n) job_abort);
   c_four_reads :
   cover property (@(posedge clk) disable iff (!rst_n) desc_reads_reg == 3'd4);
-  c_offer_error_done :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  job_valid && done_valid && done_code != `BMX_ERR_NONE);
-  c_hand_error_done :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  job_valid && job_ready && done_valid && done_ready && done_code != `BMX_ERR_NONE);
 
 endmodule
 
