@@ -236,6 +236,11 @@ Tests
    * - ``malformed_prefetched``
      - A malformed descriptor behind a long job with two descriptors behind
        it already fetched, then resume
+   * - ``error_queue_drain``
+     - SLVERR on the first A read of the second of 28 jobs, with the first
+       job's record response held 400 cycles. The host fetches and offers
+       the rest of the queue while the sequencer drains, and the discarded
+       jobs run once after the resume.
    * - ``int8_thin``, ``mxfp4_thin``
      - M = 480 with N = 32 and the mirror shape in INT8 with K of 300 and
        520, and MXFP4 with B transposed at M = 32, N = 480, K = 256 and

@@ -70,6 +70,7 @@ package bmx_tb_pkg;
   `include "test_model_check.svh"
   `include "test_record_path.svh"
   `include "test_error_pipeline.svh"
+  `include "test_error_queue_drain.svh"
   `include "test_shape_list.svh"
   `include "test_chain.svh"
   `include "test_queue.svh"

@@ -101,6 +101,11 @@ class test_select;
         t = new(e, name, IN_MXFP4, OUT_BF16, 1, 10, 80);
         return t;
       end
+      "error_queue_drain": begin
+        test_error_queue_drain t;
+        t = new(e, name);
+        return t;
+      end
       "axi_read_error": begin
         test_axi_error t;
         t = new(e, name, 0);
