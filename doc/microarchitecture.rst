@@ -25,9 +25,8 @@ one cycle per event. All units share ``clk`` and the synchronous active-low
 The hold rule has one exception. A command or request of a tag that has just
 been poisoned may be withdrawn before its handshake (``rq_valid``,
 ``seg_valid``, ``done_valid`` on an abort), a burst header of such a tag may
-change into a drop (``wq_drop``), and ``job_valid`` is withdrawn while an error
-done is offered or an abort is under way. Receivers
-never rely on such an offer being held.
+change into a drop (``wq_drop``), and ``job_valid`` is withdrawn when an abort
+starts. Receivers never rely on such an offer being held.
 
 Bit ranges in the tables below are those of the full-size design. Every
 width that crosses a unit boundary is named once in ``bmx_defs.vh`` and used
@@ -120,6 +119,19 @@ Host and sequencer
 The host validates a descriptor before handing it over. A malformed
 descriptor, or one whose read failed, is never handed over. The host waits for
 the done of every earlier job and then handles the error itself.
+
+Once the sequencer has left its run state after an error, and until its error
+done has been taken, it holds ``job_ready`` high and accepts no job, so every
+job offered in that time is discarded. The host keeps offering jobs until it
+takes the error done, including in the cycle in which it takes it, because
+``job_valid`` does not depend on ``done_valid`` or ``done_code``. A discarded
+job leaves the host's prefetch slots and is fetched again after the resume,
+which restarts at RING_HEAD.
+
+Note that the host also keeps fetching while the sequencer drains, and the
+sequencer waits for ``axi_idle``, which stays low while a descriptor read is
+outstanding. The error done therefore follows the host's last fetch of the
+queued descriptors, each of which has been offered and discarded by then.
 
 Loads: sequencer to address generator
 -------------------------------------
@@ -553,12 +565,14 @@ Latency budget
 The latency target is measured by the ``latency`` test (``make test``): one
 32×32×32 INT8 job with dense A, B and C, INT32 output, 200-cycle reads and
 50-cycle write responses, timed from the RING_TAIL write (cycle 0) to
-``irq``. The job takes 863 cycles. The rows up to the last K step come from a
-trace of the load side, and the rows from the first drain word on from a
-trace of the write side, each taken before the two were joined. The write-side
-rows are placed so that they end at the joined figure, and the row between
-the two traces is what remains, which covers the collection path, the row
-accumulate units and the wait for the first drain.
+``irq``. The job takes 863 cycles. The handshakes at the unit ports (the
+descriptor's read done, the job hand-over, every AR, R, W and B transfer and
+``irq``) were traced on the joined design. The first and last K step and the
+first drain word come from traces of the load side and the write side taken
+before the two were joined, with the K steps placed after the traced last
+operand beat. The row between the last K step and the first drain word is
+what remains, which covers the collection path, the row accumulate units and
+the wait for the first drain.
 
 .. list-table::
    :header-rows: 1
@@ -573,29 +587,29 @@ accumulate units and the wait for the first drain.
      - 210
    * - Descriptor check, until the job is handed to the sequencer
      - 210
-     - 212
-     - 2
+     - 213
+     - 3
    * - First read issue (block shape, load command, walker, first AR of A)
-     - 212
-     - 224
+     - 213
+     - 225
      - 12
    * - Last operand beat (A and B, 64 beats, the first returned 200 cycles
        after its AR)
-     - 224
-     - 488
+     - 225
+     - 489
      - 264
    * - First K step, when the first group enters the array
-     - 488
-     - 499
+     - 489
+     - 500
      - 11
    * - Last K step, K step 31 on the last lane
-     - 499
-     - 561
+     - 500
+     - 562
      - 62
    * - Collection, row accumulate units and the wait for the first drain
-     - 561
+     - 562
      - 600
-     - 39
+     - 38
    * - Drain, first to last accumulator word into the epilogue
      - 600
      - 727
@@ -626,10 +640,11 @@ accumulate units and the wait for the first drain.
      - 863
      - 1
 
-The descriptor check takes two cycles. It starts in the cycle in which the
-descriptor's read completes at the head of the ring, forms the extent products
-in carry-save form in its first cycle and resolves the last byte of every
-operand in its second. The B panel's first request follows the A panel's by
+The descriptor check takes two cycles. It starts in the cycle after the
+descriptor's read completes, from the words held in the prefetch slot, so that
+no read data port reaches the extent products. It forms those products in
+carry-save form in its first cycle and resolves the last byte of every operand
+in its second. The B panel's first request follows the A panel's by
 one cycle, so both operands stream back in one run of 64 beats.
 
 A word of a job without column scale, bias or C input takes 5 cycles through
