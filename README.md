@@ -126,7 +126,7 @@ write.
 | Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` |
 | Murphi message model | no error | 2,886 states, no error | `make model` |
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 41,811 states, no error, no deadlock, in 487 s at a load average of 28 | `make model` |
-| Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | sequencer +180, address generators +193, AXI master +249, one row unit +589, 4 × 4 array +694, host −354 ps; scratchpad, epilogue and 8 row units not placed | `make place UNIT=<unit>` |
+| Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | host +170, sequencer +180, address generators +193, AXI master +249, one row unit +589, 4 × 4 array +694 ps; scratchpad, epilogue and 8 row units not placed | `make place UNIT=<unit>` |
 
 ## Known issues
 
@@ -135,13 +135,11 @@ write.
   first attempt failed on paths from input ports in the host (−389 ps),
   address generators (−414 ps), AXI master (−322 ps) and sequencer (−318 ps),
   while every register-to-register path met. In the second attempt the
-  sequencer (+180 ps) and the AXI master (+249 ps) meet, the address
-  generators meet in a third run (+193 ps), and the host still fails from its
-  input ports (−354 ps) into the descriptor-check multipliers and through the
-  hand enable to `job_valid`. The scratchpad, the epilogue and the row
-  accumulate units at reduced size have not been placed, so the pipelined
-  epilogue and drain paths have no post-placement figure. The figures are in
-  syn/README.rst.
+  sequencer (+180 ps) and the AXI master (+249 ps) meet, and the address
+  generators (+193 ps) and the host (+170 ps) meet in a third run. The
+  scratchpad, the epilogue and the row accumulate units at reduced size have
+  not been placed, so the pipelined epilogue and drain paths have no
+  post-placement figure. The figures are in syn/README.rst.
 - `make synth` maps the full-size design hierarchically (about 2.62 million
   cells and 97 macros, 49 minutes, 1.2 GB), but OpenSTA does not read the
   joined netlist, because Yosys writes parameter overrides on the
@@ -170,9 +168,19 @@ write.
   not been measured.
 - The descriptor prefetch holds four descriptors besides the four jobs
   inside, so up to eight entries past RING_HEAD can be read.
-- The rows of the latency budget in doc/microarchitecture.rst come from two
-  traces taken before the load side and the write side were joined. Only the
-  total (863 cycles) was measured on the joined design.
+- While the sequencer drains after an AXI error, it takes and discards every
+  job offered, and the host goes on fetching, so more than eight entries
+  past RING_HEAD can be read before the halt, against the interface page.
+  The drain also waits for these reads, because they hold `axi_idle` low, so
+  the halt comes only after the host has fetched the whole queue, and a
+  tail that software keeps moving delays it further. In a trace of a 28-job
+  queue whose second job failed on its first read, all 28 descriptors were
+  read before the halt. The discarded descriptors are read again after the
+  resume.
+- The first and last K step and the first drain word in the latency budget
+  of doc/microarchitecture.rst come from two traces taken before the load
+  side and the write side were joined. The port handshakes and the total
+  (863 cycles) were traced on the joined design.
 - The testbench has two replay formats for reduced cases, the `.case` files
   of the random tests and the `.jobs` files of `job_file`, which do the same
   job and should be folded into one.
