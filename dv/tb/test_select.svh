@@ -26,6 +26,7 @@ class test_select;
         t = test_utilization::new(e, name, IN_INT8, OUT_BF16, 0, 0, 85, 0, 200);
       end
       "utilization_mxfp4": t = test_utilization::new(e, name, IN_MXFP4, OUT_BF16, 1, 10, 80);
+      "error_queue_drain": t = test_error_queue_drain::new(e, name);
       "axi_read_error": t = test_axi_error::new(e, name, 0);
       "axi_write_error": t = test_axi_error::new(e, name, 1);
       "descriptor_read_error": t = test_axi_error::new(e, name, 2);

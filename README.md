@@ -127,7 +127,7 @@ write.
 | Murphi message model | no error | 2,345 states, no error, in under a second | `make model` |
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 127,321 states (41,811 of them cycle states), no error, progress holds as a liveness property, in 51 s (`make model` 92 s in all) at a load average of 12 | `make model` |
 | Full-size synthesis before placement, slow corner, 2,222 ps | finishes and is timed at full size | 2,641,641 cells, 97 macros; worst setup slack −498 ps on 20 endpoints from input ports, +995 ps in the array | `make synth` |
-| Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | sequencer +180, address generators +193, AXI master +249, scratchpad +168, one row unit +589, 4 × 4 array +753, host −354 ps; epilogue and 8 row units not placed | `make place UNIT=<unit>` |
+| Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | host +170, sequencer +180, address generators +193, AXI master +249, scratchpad +168, one row unit +589, 4 × 4 array +753 ps; epilogue and 8 row units not placed | `make place UNIT=<unit>` |
 
 ## Known issues
 
@@ -173,8 +173,18 @@ write.
   not been measured.
 - The descriptor prefetch holds four descriptors besides the four jobs
   inside, so up to eight entries past RING_HEAD can be read.
-- The rows of the latency budget in doc/microarchitecture.rst come from two
-  traces taken before the load side and the write side were joined. Only the
-  total (863 cycles) was measured on the joined design.
+- While the sequencer drains after an AXI error, it takes and discards every
+  job offered, and the host goes on fetching, so more than eight entries
+  past RING_HEAD can be read before the halt, against the interface page.
+  The drain also waits for these reads, because they hold `axi_idle` low, so
+  the halt comes only after the host has fetched the whole queue, and a
+  tail that software keeps moving delays it further. In a trace of a 28-job
+  queue whose second job failed on its first read, all 28 descriptors were
+  read before the halt. The discarded descriptors are read again after the
+  resume.
+- The first and last K step and the first drain word in the latency budget
+  of doc/microarchitecture.rst come from two traces taken before the load
+  side and the write side were joined. The port handshakes and the total
+  (863 cycles) were traced on the joined design.
 - Mutant row 14 is waived, with its reason on the mutants page: eqy cannot
   show that the changed count is never used while every job is poisoned.
