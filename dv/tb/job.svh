@@ -366,6 +366,24 @@ class job;
     return c_base + longint'(row) * c_stride + longint'(column) * out_bytes();
   endfunction
 
+  // stored byte of element (row, column) of A (M x K) or B (K x N), and for
+  // MXFP4 whether the element is its upper nibble
+  function longint unsigned operand_address(bit is_b, int unsigned row, int unsigned column,
+                                            output bit upper);
+    longint unsigned stored_row;
+    longint unsigned position;
+    if (is_b ? transpose_b : transpose_a) begin
+      stored_row = column;
+      position   = row;
+    end else begin
+      stored_row = row;
+      position   = column;
+    end
+    upper = position[0];
+    if (in_format == 3'd3) position = position / 2;
+    return (is_b ? b_base : a_base) + stored_row * (is_b ? b_stride : a_stride) + position;
+  endfunction
+
   // descriptor words
   function bit [31:0] control();
     bit [31:0] word;

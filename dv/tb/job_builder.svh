@@ -299,25 +299,16 @@ class job_builder;
 
   function void set_element(job j, bit is_b, int unsigned row_index, int unsigned column_index,
                             bit [7:0] code);
-    longint unsigned row;
-    longint unsigned position;
     longint unsigned addr;
     bit [7:0] value;
-    if (is_b ? j.transpose_b : j.transpose_a) begin
-      row = column_index;
-      position = row_index;
-    end else begin
-      row = row_index;
-      position = column_index;
-    end
+    bit upper;
+    addr = j.operand_address(is_b, row_index, column_index, upper);
     if (j.in_format != 3'd3) begin
-      image.set((is_b ? j.b_base : j.a_base) + row * (is_b ? j.b_stride : j.a_stride) + position,
-                code);
+      image.set(addr, code);
       return;
     end
-    addr  = (is_b ? j.b_base : j.a_base) + row * (is_b ? j.b_stride : j.a_stride) + position / 2;
     value = image.get(addr);
-    if (position[0]) value[7:4] = code[3:0];
+    if (upper) value[7:4] = code[3:0];
     else value[3:0] = code[3:0];
     image.set(addr, value);
   endfunction

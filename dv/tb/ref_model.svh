@@ -275,23 +275,11 @@ class ref_model;
   // operand codes of A (m, k) and B (k, n) from memory
   static function bit [7:0] operand_code(mem_image image, job j, bit is_b, int unsigned row_index,
                                          int unsigned column_index);
-    longint unsigned base;
-    longint unsigned stride;
-    longint unsigned row;
-    longint unsigned position;
     bit [7:0] value;
-    base   = is_b ? j.b_base : j.a_base;
-    stride = is_b ? j.b_stride : j.a_stride;
-    if (is_b ? j.transpose_b : j.transpose_a) begin
-      row = column_index;
-      position = row_index;
-    end else begin
-      row = row_index;
-      position = column_index;
-    end
-    if (j.in_format != 3'd3) return image.get(base + row * stride + position);
-    value = image.get(base + row * stride + position / 2);
-    return position[0] ? {4'h0, value[7:4]} : {4'h0, value[3:0]};
+    bit upper;
+    value = image.get(j.operand_address(is_b, row_index, column_index, upper));
+    if (j.in_format != 3'd3) return value;
+    return upper ? {4'h0, value[7:4]} : {4'h0, value[3:0]};
   endfunction
 
   // every element of C as its output bits, element (m, n) at m * N + n
