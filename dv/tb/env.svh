@@ -133,6 +133,27 @@ class env;
     tail = (tail + 1) % ring_entries;
   endfunction
 
+  // the second job is modelled on the first job's expected C, which is put
+  // in memory only while the second job's result is computed
+  function void queue_chained(job first, job second);
+    byte unsigned saved[longint unsigned];
+    queue_job(first);
+    for (int unsigned row = 0; row < first.m; row++) begin
+      for (int unsigned column = 0; column < first.n; column++) begin
+        bit [31:0] value;
+        longint unsigned addr;
+        value = first.expected[row*first.n+column];
+        addr  = first.c_address(row, column);
+        for (int i = 0; i < first.out_bytes(); i++) begin
+          saved[addr+i] = image.get(addr + i);
+          image.set(addr + i, value[8*i+:8]);
+        end
+      end
+    end
+    queue_job(second);
+    foreach (saved[addr]) image.set(addr, saved[addr]);
+  endfunction
+
   function void add_regions(job j);
     memory.add_region(j.a_base, (j.a_rows() - 1) * j.a_stride + j.a_row_bytes(), PHASE_OPERAND_READ,
                       PHASE_UNKNOWN);

@@ -10,27 +10,6 @@ class test_chain extends test_base;
     e.memory.write_jitter  = 60;
   endfunction
 
-  // the consumer is modelled on the producer's expected C, which is put in
-  // memory only while the consumer's result is computed
-  function void queue_consumer(job producer, job consumer);
-    byte unsigned saved[longint unsigned];
-    e.queue_job(producer);
-    for (int unsigned row = 0; row < producer.m; row++) begin
-      for (int unsigned column = 0; column < producer.n; column++) begin
-        bit [31:0] value;
-        longint unsigned addr;
-        value = producer.expected[row*producer.n+column];
-        addr  = producer.c_address(row, column);
-        for (int i = 0; i < producer.out_bytes(); i++) begin
-          saved[addr+i] = e.image.get(addr + i);
-          e.image.set(addr + i, value[8*i+:8]);
-        end
-      end
-    end
-    e.queue_job(consumer);
-    foreach (saved[addr]) e.image.set(addr, saved[addr]);
-  endfunction
-
   // rows of C fill whole beats, so the first burst that writes a beat for
   // the second time belongs to the second job
   function void check_gate(job producer);
@@ -83,7 +62,7 @@ class test_chain extends test_base;
     consumer.a_stride = producer.c_stride;
     consumer.fence = 1;
     e.builder.place(consumer);
-    queue_consumer(producer, consumer);
+    e.queue_chained(producer, consumer);
     e.ring_doorbell();
     e.wait_done();
 

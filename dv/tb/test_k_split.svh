@@ -27,27 +27,6 @@ class test_k_split extends test_base;
     return j;
   endfunction
 
-  // the second half is modelled on the first half's expected C, which is
-  // in memory only while the second half's result is computed
-  function void queue_chain(job first, job second);
-    byte unsigned saved[longint unsigned];
-    e.queue_job(first);
-    for (int unsigned row = 0; row < first.m; row++) begin
-      for (int unsigned column = 0; column < first.n; column++) begin
-        bit [31:0] value;
-        longint unsigned addr;
-        value = first.expected[row*first.n+column];
-        addr  = first.c_address(row, column);
-        for (int i = 0; i < first.out_bytes(); i++) begin
-          saved[addr+i] = e.image.get(addr + i);
-          e.image.set(addr + i, value[8*i+:8]);
-        end
-      end
-    end
-    e.queue_job(second);
-    foreach (saved[addr]) e.image.set(addr, saved[addr]);
-  endfunction
-
   // the second half reads C only after the first half's record has its
   // response. The scoreboard's order check is off for it, because it would
   // take the first half's writes to the shared C as the second half's.
@@ -183,7 +162,7 @@ class test_k_split extends test_base;
       second.c_input = 1;
       second.follows_record = 0;
       first.check_result = 0;
-      queue_chain(first, second);
+      e.queue_chained(first, second);
       e.queue_job(whole);
       e.ring_doorbell();
       e.wait_done();
