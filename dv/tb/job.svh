@@ -384,6 +384,14 @@ class job;
     return (is_b ? b_base : a_base) + stored_row * (is_b ? b_stride : a_stride) + position;
   endfunction
 
+  // epilogue steps by bit: ReLU, C input, column scale, bias
+  function void set_epilogue(bit [3:0] steps);
+    relu = steps[0];
+    c_input = steps[1];
+    column_scale = steps[2];
+    bias = steps[3];
+  endfunction
+
   // descriptor words
   function bit [31:0] control();
     bit [31:0] word;

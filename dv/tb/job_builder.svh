@@ -201,6 +201,16 @@ class job_builder;
     return j;
   endfunction
 
+  function job create_placed(int unsigned m, int unsigned n, int unsigned k,
+                            bit [2:0] in_format = IN_INT8, bit [2:0] out_format = OUT_INT32,
+                            bit [3:0] epilogue = 4'b0000);
+    job j;
+    j = create(m, n, k, in_format, out_format);
+    j.set_epilogue(epilogue);
+    place(j);
+    return j;
+  endfunction
+
   function bit [7:0] random_code(bit [2:0] format);
     bit [7:0] code;
     code = 8'($urandom);

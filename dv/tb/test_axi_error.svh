@@ -11,13 +11,6 @@ class test_axi_error extends test_base;
     e.memory.write_latency = 20;
   endfunction
 
-  function job make(int unsigned m, int unsigned n, int unsigned k);
-    job j;
-    j = e.builder.create(m, n, k, IN_INT8, OUT_INT32);
-    e.builder.place(j);
-    return j;
-  endfunction
-
   // the second job fails part way, the two behind it are discarded and
   // fetched again after the resume
   virtual task body();
@@ -26,14 +19,11 @@ class test_axi_error extends test_base;
     longint unsigned addr;
     bit [1:0] resp;
     e.setup_ring(3);
-    jobs.push_back(make(64, 64, 64));
-    jobs.push_back(make(64, 64, 512));
-    jobs.push_back(make(64, 32, 96));
-    jobs.push_back(make(32, 64, 33));
-    if (kind == 3) begin
-      jobs[1] = e.builder.create(64, 64, 512, IN_MXFP4, OUT_FP32);
-      e.builder.place(jobs[1]);
-    end
+    jobs.push_back(e.builder.create_placed(64, 64, 64));
+    jobs.push_back(e.builder.create_placed(64, 64, 512));
+    jobs.push_back(e.builder.create_placed(64, 32, 96));
+    jobs.push_back(e.builder.create_placed(32, 64, 33));
+    if (kind == 3) jobs[1] = e.builder.create_placed(64, 64, 512, IN_MXFP4, OUT_FP32);
     target = jobs[1];
     resp   = $urandom_range(1) ? 2'b10 : 2'b11;
     case (kind)
@@ -80,8 +70,8 @@ class test_axi_error extends test_base;
 
     // a clean queue after the restart
     jobs.delete();
-    jobs.push_back(make(32, 32, 32));
-    jobs.push_back(make(33, 31, 65));
+    jobs.push_back(e.builder.create_placed(32, 32, 32));
+    jobs.push_back(e.builder.create_placed(33, 31, 65));
     e.submit(jobs);
     e.wait_done();
   endtask

@@ -55,8 +55,7 @@ class test_chain extends test_base;
     e.setup_ring(3);
 
     // C of one job is A of the next, which is fenced
-    producer = e.builder.create(64, 96, 128, IN_INT8, OUT_INT8);
-    e.builder.place(producer);
+    producer = e.builder.create_placed(64, 96, 128, IN_INT8, OUT_INT8);
     consumer = e.builder.create(64, 48, 96, IN_INT8, OUT_INT32);
     consumer.a_base = producer.c_base;
     consumer.a_stride = producer.c_stride;
@@ -67,8 +66,7 @@ class test_chain extends test_base;
     e.wait_done();
 
     // two jobs on one C target, the second behind the C gate
-    producer = e.builder.create(96, 64, 256, IN_INT8, OUT_INT32);
-    e.builder.place(producer);
+    producer = e.builder.create_placed(96, 64, 256);
     producer.check_result = 0;
     consumer = e.builder.create(96, 64, 32, IN_INT8, OUT_INT32);
     consumer.c_base = producer.c_base;

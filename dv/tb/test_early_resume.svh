@@ -11,13 +11,6 @@ class test_early_resume extends test_base;
     e.check_halted = 0;
   endfunction
 
-  function job make(int unsigned m, int unsigned n, int unsigned k);
-    job j;
-    j = e.builder.create(m, n, k, IN_INT8, OUT_INT32);
-    e.builder.place(j);
-    return j;
-  endfunction
-
   // software sees the error record in memory and resumes at once, before
   // the record's response and before the interrupt
   virtual task body();
@@ -28,10 +21,10 @@ class test_early_resume extends test_base;
     longint start;
     bit [31:0] status;
     e.setup_ring(3);
-    jobs.push_back(make(64, 64, 128));
-    jobs.push_back(make(64, 64, 512));
-    jobs.push_back(make(96, 64, 256));
-    jobs.push_back(make(32, 32, 32));
+    jobs.push_back(e.builder.create_placed(64, 64, 128));
+    jobs.push_back(e.builder.create_placed(64, 64, 512));
+    jobs.push_back(e.builder.create_placed(96, 64, 256));
+    jobs.push_back(e.builder.create_placed(32, 32, 32));
     target = jobs[1];
     addr   = target.b_base + 300 * target.b_stride + 10;
     e.memory.add_error(addr, addr, 0, 2'b11);

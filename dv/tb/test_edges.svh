@@ -12,15 +12,8 @@ class test_edges extends test_base;
       foreach (sizes[ni]) begin
         foreach (sizes[ki]) begin
           job j;
-          j = e.builder.create(
-              sizes[mi],
-              sizes[ni],
-              sizes[ki],
-              IN_INT8,
-              $urandom_range(
-                  3) == 0 ? OUT_INT8 : OUT_INT32
-          );
-          e.builder.place(j);
+          j = e.builder.create_placed(sizes[mi], sizes[ni], sizes[ki], IN_INT8,
+                                      $urandom_range(3) == 0 ? OUT_INT8 : OUT_INT32);
           jobs.push_back(j);
           if (jobs.size() == 8) begin
             e.submit(jobs);

@@ -4,14 +4,8 @@ class test_epilogue extends test_base;
   endfunction
 
   function job make(bit [2:0] in_format, bit [2:0] out_format, bit [3:0] options);
-    job j;
-    j = e.builder.create(32 + $urandom_range(8), 32 + $urandom_range(8), 64, in_format, out_format);
-    j.relu = options[0];
-    j.c_input = options[1];
-    j.column_scale = options[2];
-    j.bias = options[3];
-    e.builder.place(j);
-    return j;
+    return e.builder.create_placed(32 + $urandom_range(8), 32 + $urandom_range(8), 64, in_format,
+                                   out_format, options);
   endfunction
 
   // every output format with each step of the epilogue

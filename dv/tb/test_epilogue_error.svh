@@ -15,14 +15,7 @@ class test_epilogue_error extends test_base;
 
   function job make(int unsigned m, int unsigned n, int unsigned k, bit [3:0] options,
                     bit [2:0] out_format = OUT_INT32);
-    job j;
-    j = e.builder.create(m, n, k, IN_INT8, out_format);
-    j.relu = options[0];
-    j.c_input = options[1];
-    j.column_scale = options[2];
-    j.bias = options[3];
-    e.builder.place(j);
-    return j;
+    return e.builder.create_placed(m, n, k, IN_INT8, out_format, options);
   endfunction
 
   // cycle of the first C write burst of a job accepted before the given cycle

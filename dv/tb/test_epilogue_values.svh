@@ -62,14 +62,7 @@ class test_epilogue_values extends test_base;
 
   function job make(bit [2:0] in_format, bit [2:0] out_format, bit [3:0] options,
                     int unsigned m = 33, int unsigned n = 35, int unsigned k = 40);
-    job j;
-    j = e.builder.create(m, n, k, in_format, out_format);
-    j.relu = options[0];
-    j.c_input = options[1];
-    j.column_scale = options[2];
-    j.bias = options[3];
-    e.builder.place(j);
-    return j;
+    return e.builder.create_placed(m, n, k, in_format, out_format, options);
   endfunction
 
   // C input element bits in the output format

@@ -11,13 +11,6 @@ class test_error_pipeline extends test_base;
     e.memory.write_latency = 30;
   endfunction
 
-  function job make(int unsigned m, int unsigned n, int unsigned k);
-    job j;
-    j = e.builder.create(m, n, k, IN_INT8, OUT_INT32);
-    e.builder.place(j);
-    return j;
-  endfunction
-
   // true when a read of the job was accepted before the given cycle
   function bit read_before(job j, longint cycle);
     foreach (e.memory.read_log[i]) begin
@@ -40,11 +33,11 @@ class test_error_pipeline extends test_base;
     job target;
     longint unsigned addr;
     e.setup_ring(3);
-    jobs.push_back(make(64, 64, 256));
-    jobs.push_back(make(64, 64, 512));
-    jobs.push_back(make(64, 64, 64));
-    jobs.push_back(make(32, 96, 64));
-    jobs.push_back(make(40, 32, 33));
+    jobs.push_back(e.builder.create_placed(64, 64, 256));
+    jobs.push_back(e.builder.create_placed(64, 64, 512));
+    jobs.push_back(e.builder.create_placed(64, 64, 64));
+    jobs.push_back(e.builder.create_placed(32, 96, 64));
+    jobs.push_back(e.builder.create_placed(40, 32, 33));
     target = jobs[1];
     if (malformed) begin
       target.m = 0;
@@ -73,7 +66,7 @@ class test_error_pipeline extends test_base;
 
     // a clean queue after the restart
     jobs.delete();
-    jobs.push_back(make(32, 32, 32));
+    jobs.push_back(e.builder.create_placed(32, 32, 32));
     e.submit(jobs);
     e.wait_done();
   endtask

@@ -28,11 +28,7 @@ class test_full_queues extends test_base;
 
   function job make(int unsigned m, int unsigned n, int unsigned k,
                     bit [2:0] out_format = OUT_INT32, bit c_input = 0);
-    job j;
-    j = e.builder.create(m, n, k, IN_INT8, out_format);
-    j.c_input = c_input;
-    e.builder.place(j);
-    return j;
+    return e.builder.create_placed(m, n, k, IN_INT8, out_format, c_input ? 4'b0010 : 4'b0000);
   endfunction
 
   // peak beats in flight of the read bursts that touch one range

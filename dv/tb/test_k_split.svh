@@ -147,14 +147,8 @@ class test_k_split extends test_base;
       job whole;
       job first;
       job second;
-      whole = e.builder.create(
-          48 + 8 * f,
-          40 + 16 * f,
-          splits[f] + 100 + 20 * f,
-          formats[f],
-          formats[f] == IN_INT8 ? OUT_INT32 : OUT_FP32
-      );
-      e.builder.place(whole);
+      whole = e.builder.create_placed(48 + 8 * f, 40 + 16 * f, splits[f] + 100 + 20 * f, formats[f],
+                                      formats[f] == IN_INT8 ? OUT_INT32 : OUT_FP32);
       first = part(whole, 0, splits[f]);
       second = part(whole, splits[f], whole.k - splits[f]);
       second.c_base = first.c_base;

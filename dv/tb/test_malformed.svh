@@ -4,10 +4,7 @@ class test_malformed extends test_base;
   endfunction
 
   function job good();
-    job j;
-    j = e.builder.create(32 + $urandom_range(8), 32, 40, IN_INT8, OUT_INT32);
-    e.builder.place(j);
-    return j;
+    return e.builder.create_placed(32 + $urandom_range(8), 32, 40);
   endfunction
 
   // a malformed descriptor keeps a valid layout apart from its fault

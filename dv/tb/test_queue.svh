@@ -14,10 +14,7 @@ class test_queue extends test_base;
 
   function job make(int unsigned m, int unsigned n, int unsigned k,
                     bit [2:0] out_format = OUT_INT32);
-    job j;
-    j = e.builder.create(m, n, k, IN_INT8, out_format);
-    e.builder.place(j);
-    return j;
+    return e.builder.create_placed(m, n, k, IN_INT8, out_format);
   endfunction
 
   // distinct descriptors read so far, by ring index

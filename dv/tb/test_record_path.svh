@@ -13,13 +13,6 @@ class test_record_path extends test_base;
     watchdog_limit = 400_000;
   endfunction
 
-  function job make(int unsigned m, int unsigned n, int unsigned k);
-    job j;
-    j = e.builder.create(m, n, k, IN_INT8, OUT_INT32);
-    e.builder.place(j);
-    return j;
-  endfunction
-
   // the next job's C bursts are held behind a record whose response is slow
   virtual task body();
     job jobs[$];
@@ -27,15 +20,15 @@ class test_record_path extends test_base;
     for (int round = 0; round < 2; round++) begin
       jobs.delete();
       if (delayed_record) begin
-        jobs.push_back(make(32, 32, 32));
-        jobs.push_back(make(32, 32, 32));
+        jobs.push_back(e.builder.create_placed(32, 32, 32));
+        jobs.push_back(e.builder.create_placed(32, 32, 32));
         e.memory.add_delay(e.comp_base + 32 * longint'(e.tail),
                            e.comp_base + 32 * longint'(e.tail) + 31, 1, 150);
       end else begin
-        jobs.push_back(make(128, 128, 256));
-        jobs.push_back(make(32, 32, 32));
+        jobs.push_back(e.builder.create_placed(128, 128, 256));
+        jobs.push_back(e.builder.create_placed(32, 32, 32));
       end
-      jobs.push_back(make(32, 64, 32));
+      jobs.push_back(e.builder.create_placed(32, 64, 32));
       e.submit(jobs);
       e.wait_done(200_000);
     end

@@ -11,13 +11,6 @@ class test_reset_first_cycle extends test_base;
     e.memory.ready_in_reset = 1;
   endfunction
 
-  function job make(int unsigned m, int unsigned n, int unsigned k);
-    job j;
-    j = e.builder.create(m, n, k, IN_INT8, OUT_INT32);
-    e.builder.place(j);
-    return j;
-  endfunction
-
   // any handshake on either port while rst_n is low
   function void check_quiet(string when);
     if ((e.sys.awvalid && e.sys.awready) || (e.sys.wvalid && e.sys.wready) ||
@@ -151,7 +144,7 @@ class test_reset_first_cycle extends test_base;
     foreach (offsets[round]) begin
       e.setup_ring(3);
       jobs.delete();
-      for (int i = 0; i < 3; i++) jobs.push_back(make(64, 64, 64));
+      for (int i = 0; i < 3; i++) jobs.push_back(e.builder.create_placed(64, 64, 64));
       e.submit(jobs);
       repeat (100 + $urandom_range(1500)) @(posedge e.sys.clk);
       foreach (jobs[i]) e.board.expect_c(jobs[i], 0);
@@ -167,7 +160,7 @@ class test_reset_first_cycle extends test_base;
     // the engine works normally afterwards
     e.setup_ring(3);
     jobs.delete();
-    for (int i = 0; i < 3; i++) jobs.push_back(make(40, 48, 72));
+    for (int i = 0; i < 3; i++) jobs.push_back(e.builder.create_placed(40, 48, 72));
     e.submit(jobs);
     e.wait_done();
   endtask

@@ -9,13 +9,6 @@ class test_reset_traffic extends test_base;
     e.memory.ready_in_reset = 1;
   endfunction
 
-  function job make(int unsigned m, int unsigned n, int unsigned k);
-    job j;
-    j = e.builder.create(m, n, k, IN_INT8, OUT_INT32);
-    e.builder.place(j);
-    return j;
-  endfunction
-
   // reset lands while reads, writes and records are in flight, and the
   // register port is used in the first cycle after it
   virtual task body();
@@ -24,7 +17,7 @@ class test_reset_traffic extends test_base;
     foreach (delays[round]) begin
       e.setup_ring(3);
       jobs.delete();
-      for (int i = 0; i < 4; i++) jobs.push_back(make(64, 64, 64));
+      for (int i = 0; i < 4; i++) jobs.push_back(e.builder.create_placed(64, 64, 64));
       e.submit(jobs);
       repeat (delays[round] + $urandom_range(100)) @(posedge e.sys.clk);
 
@@ -56,7 +49,7 @@ class test_reset_traffic extends test_base;
     // the engine works normally afterwards
     e.setup_ring(3);
     jobs.delete();
-    for (int i = 0; i < 3; i++) jobs.push_back(make(48, 40, 72));
+    for (int i = 0; i < 3; i++) jobs.push_back(e.builder.create_placed(48, 40, 72));
     e.submit(jobs);
     e.wait_done();
   endtask

@@ -4,10 +4,7 @@ class test_ring_setup extends test_base;
   endfunction
 
   function job make(int unsigned size);
-    job j;
-    j = e.builder.create(size, size, size, IN_INT8, OUT_INT32);
-    e.builder.place(j);
-    return j;
+    return e.builder.create_placed(size, size, size);
   endfunction
 
   virtual task body();

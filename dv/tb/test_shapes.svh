@@ -13,8 +13,7 @@ class test_shapes extends test_base;
   virtual task body();
     job jobs[$];
     e.setup_ring(4);
-    jobs.push_back(e.builder.create(m, n, k, IN_INT8, OUT_INT32));
-    e.builder.place(jobs[0]);
+    jobs.push_back(e.builder.create_placed(m, n, k));
     e.submit(jobs);
     e.wait_done();
   endtask
