@@ -42,4 +42,5 @@ rtl/bmx_fifo.v
 rtl/bmx_ram_1r1w.v
 rtl/bmx_ram_sp.v
 rtl/include/bmx_defs.vh
+dv/formal/bmx_formal_reset.vh
 dv/formal/bmx_axi_formal.sv

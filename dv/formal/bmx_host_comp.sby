@@ -27,5 +27,6 @@ setundef -anyseq
 
 [files]
 rtl/bmx_host_comp.v
+dv/formal/bmx_formal_reset.vh
 dv/formal/bmx_host_comp_formal.sv
 rtl/include/bmx_defs.vh

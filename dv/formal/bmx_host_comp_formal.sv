@@ -99,17 +99,7 @@ module bmx_host_comp_formal (
   );
 
   // reset in the first cycle
-  reg init_reg = 1'b1;
-
-  always @(posedge clk) begin
-    init_reg <= 1'b0;
-  end
-
-  always @(*) begin
-    if (init_reg) begin
-      assume (!rst_n);
-    end
-  end
+  `include "bmx_formal_reset.vh"
 
   // record port environment
   reg rec_out_reg;

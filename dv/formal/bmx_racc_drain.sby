@@ -30,4 +30,5 @@ setundef -anyseq
 rtl/bmx_racc_drain.v
 rtl/bmx_fifo.v
 rtl/include/bmx_defs.vh
+dv/formal/bmx_formal_reset.vh
 dv/formal/bmx_racc_drain_formal.sv

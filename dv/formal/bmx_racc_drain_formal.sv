@@ -71,17 +71,7 @@ module bmx_racc_drain_formal #(
   );
 
   // reset in the first cycle
-  reg init_reg = 1'b1;
-
-  always @(posedge clk) begin
-    init_reg <= 1'b0;
-  end
-
-  always @(*) begin
-    if (init_reg) begin
-      assume (!rst_n);
-    end
-  end
+  `include "bmx_formal_reset.vh"
 
   integer i;
   wire dr_fire = dr_valid && dr_ready;

@@ -33,4 +33,5 @@ rtl/bmx_racc_lzc.v
 rtl/bmx_ram_sp.v
 rtl/bmx_fifo.v
 rtl/include/bmx_defs.vh
+dv/formal/bmx_formal_reset.vh
 dv/formal/bmx_row_acc_formal.sv

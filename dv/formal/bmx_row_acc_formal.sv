@@ -74,17 +74,7 @@ module bmx_row_acc_formal (
   );
 
   // reset in the first cycle
-  reg init_reg = 1'b1;
-
-  always @(posedge clk) begin
-    init_reg <= 1'b0;
-  end
-
-  always @(*) begin
-    if (init_reg) begin
-      assume (!rst_n);
-    end
-  end
+  `include "bmx_formal_reset.vh"
 
   // groups at least a group length apart, drain reads in odd frame phases
   // (the drain's own proof), a flush only while idle

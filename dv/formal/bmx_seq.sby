@@ -40,4 +40,5 @@ rtl/bmx_seq_cmp.v
 rtl/bmx_seq_drain.v
 rtl/bmx_fifo.v
 rtl/include/bmx_defs.vh
+dv/formal/bmx_formal_reset.vh
 dv/formal/bmx_seq_formal.sv

@@ -185,17 +185,7 @@ module bmx_seq_formal (
   );
 
   // reset in the first cycle
-  reg init_reg = 1'b1;
-
-  always @(posedge clk) begin
-    init_reg <= 1'b0;
-  end
-
-  always @(*) begin
-    if (init_reg) begin
-      assume (!rst_n);
-    end
-  end
+  `include "bmx_formal_reset.vh"
 
   wire job_fire = job_valid && job_ready;
   wire ld_fire = ld_valid && ld_ready;

@@ -35,4 +35,5 @@ rtl/bmx_ram_sp.v
 rtl/bmx_ram_1r1w.v
 rtl/bmx_fifo.v
 rtl/include/bmx_defs.vh
+dv/formal/bmx_formal_reset.vh
 dv/formal/bmx_spad_formal.sv

@@ -97,17 +97,7 @@ module bmx_spad_formal (
   );
 
   // reset in the first cycle
-  reg init_reg = 1'b1;
-
-  always @(posedge clk) begin
-    init_reg <= 1'b0;
-  end
-
-  always @(*) begin
-    if (init_reg) begin
-      assume (!rst_n);
-    end
-  end
+  `include "bmx_formal_reset.vh"
 
   wire cmp_fire = cmp_valid && cmp_ready;
 
