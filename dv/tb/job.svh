@@ -31,6 +31,13 @@ typedef enum bit [1:0] {
 } value_mix_e;
 
 class job;
+  // a replayed case gives strides in bytes and the offset of each base in
+  // its 4 KiB page (a negative offset lets the builder choose)
+  bit replay;
+  int a_page_offset = -1;
+  int b_page_offset = -1;
+  int c_page_offset = -1;
+
   // descriptor fields
   rand bit [2:0] in_format;
   rand bit [2:0] out_format;
@@ -265,13 +272,6 @@ class job;
     column_scale_base = 0;
     bias_base = 0;
   endfunction
-
-  // a replayed case gives strides in bytes and the offset of each base in
-  // its 4 KiB page (a negative offset lets the builder choose)
-  bit replay;
-  int a_page_offset = -1;
-  int b_page_offset = -1;
-  int c_page_offset = -1;
 
   // a multiple of 256 bytes puts every row in one bank under flat placement
   function bit [31:0] stride_for(stride_kind_e kind, bit [5:0] pad, longint unsigned row_bytes);
