@@ -44,6 +44,46 @@ class axi_memory;
   } delay_range_t;
   delay_range_t delay_ranges[$];
 
+  // reactive release: once armed, the first error response that is due is
+  // held back and released at a set offset from a write channel transfer
+  // that the model itself grants by holding AWREADY or WREADY low
+  typedef enum bit [1:0] {
+    ANCHOR_NONE,
+    ANCHOR_AW,
+    ANCHOR_W
+  } anchor_e;
+  typedef enum bit [2:0] {
+    ARMED,
+    SKIPPING,
+    HOLDING,
+    SCHEDULED,
+    FINISHED
+  } anchor_state_e;
+  anchor_e anchor = ANCHOR_NONE;
+  anchor_state_e anchor_state;
+  int anchor_offset;
+  int anchor_skip;
+  int anchor_fill;
+  bit anchor_hold_both;
+  int anchor_timeout = 50_000;
+  int anchor_skipped;
+  longint anchor_hold_start;
+  longint anchor_offer_cycle;
+  longint anchor_grant_cycle;
+  longint anchor_release_cycle;
+  longint anchor_handshake;
+  longint error_handshake;
+  bit anchor_granting;
+  bit anchor_granted;
+  bit anchor_passing;
+  bit anchor_failed;
+  bit held_error;
+  bit held_read;
+  int held_id;
+  bit held_released;
+  bit held_presented;
+  int unsigned held_buffered_beats;
+
   // extra read latency by address, on every burst that touches the range
   typedef struct {
     longint unsigned low;
@@ -197,6 +237,139 @@ class axi_memory;
     error_ranges.delete();
   endfunction
 
+  // offset is the release cycle minus the grant cycle; skip data bursts go
+  // through before the channel is held, and fill cycles pass between the
+  // first held offer and the earlier of grant and release. With both set, an
+  // AW anchor holds WREADY low as well, so the write buffer fills.
+  function void arm_anchor(anchor_e channel, int offset, int skip, int fill, bit both = 0);
+    anchor = channel;
+    anchor_hold_both = both;
+    anchor_offset = offset;
+    anchor_skip = skip;
+    anchor_fill = fill;
+    anchor_state = ARMED;
+    anchor_skipped = 0;
+    anchor_offer_cycle = -1;
+    anchor_grant_cycle = -1;
+    anchor_release_cycle = -1;
+    anchor_handshake = -1;
+    error_handshake = -1;
+    anchor_granting = 0;
+    anchor_granted = 0;
+    anchor_passing = 0;
+    anchor_failed = 0;
+    held_error = 0;
+    held_read = 0;
+    held_id = -1;
+    held_released = 0;
+    held_presented = 0;
+    held_buffered_beats = 0;
+  endfunction
+
+  function void disarm_anchor();
+    anchor = ANCHOR_NONE;
+  endfunction
+
+  function bit holding_errors();
+    return anchor != ANCHOR_NONE && !held_released;
+  endfunction
+
+  // the response an access would get, without counting it
+  function bit [1:0] error_at(longint unsigned low, longint unsigned high, bit is_write);
+    foreach (error_ranges[i])
+    if (error_ranges[i].is_write == is_write && low <= error_ranges[i].high &&
+        high >= error_ranges[i].low)
+      return error_ranges[i].resp;
+    return 2'b00;
+  endfunction
+
+  // beats of issued data bursts whose W has not been sent, a lower bound of
+  // the engine's write buffer
+  function int unsigned issued_beats_waiting();
+    int unsigned beats;
+    beats = 0;
+    foreach (address_queue[i]) beats += address_queue[i].beats;
+    return beats > current_beats.size() ? beats - current_beats.size() : 0;
+  endfunction
+
+  function void step_anchor();
+    bit offered;
+    bit taken;
+    bit is_record;
+    if (anchor == ANCHOR_NONE) return;
+    if (anchor == ANCHOR_AW) begin
+      offered = vif.awvalid && !vif.awready;
+      taken   = vif.awvalid && vif.awready;
+    end else begin
+      offered = vif.wvalid && !vif.wready;
+      taken   = vif.wvalid && vif.wready;
+    end
+    is_record = phase_of(vif.awaddr, 1) == PHASE_RECORD_WRITE;
+    anchor_passing = 0;
+    case (anchor_state)
+      ARMED:
+      if (held_error) begin
+        anchor_state = anchor_skip > 0 ? SKIPPING : HOLDING;
+        anchor_hold_start = sys.cycle;
+      end
+      SKIPPING: begin
+        if (vif.awvalid && vif.awready && !is_record) anchor_skipped++;
+        if (anchor_skipped >= anchor_skip) begin
+          anchor_state = HOLDING;
+          anchor_hold_start = sys.cycle;
+        end
+      end
+      HOLDING: begin
+        // a completion record is let through, only data bursts anchor
+        if (anchor == ANCHOR_AW && offered && is_record) anchor_passing = 1;
+        else if (offered) begin
+          longint start;
+          anchor_offer_cycle = sys.cycle;
+          start = sys.cycle + 1 + anchor_fill;
+          anchor_grant_cycle = anchor_offset >= 0 ? start : start - anchor_offset;
+          anchor_release_cycle = anchor_grant_cycle + anchor_offset;
+          anchor_state = SCHEDULED;
+        end else if (sys.cycle - anchor_hold_start > anchor_timeout) begin
+          tb_error($sformatf(
+                   "no %s offered within %0d cycles of holding it",
+                   anchor == ANCHOR_AW ? "write address" : "write beat",
+                   anchor_timeout
+                   ));
+          anchor_failed = 1;
+          held_released = 1;
+          anchor_state  = FINISHED;
+        end
+      end
+      SCHEDULED: begin
+        if (anchor_granting && taken) begin
+          anchor_granting  = 0;
+          anchor_handshake = sys.cycle;
+        end
+        if (!anchor_granted && sys.cycle >= anchor_grant_cycle) begin
+          anchor_granting = 1;
+          anchor_granted = 1;
+          held_buffered_beats = issued_beats_waiting();
+        end
+        if (sys.cycle >= anchor_release_cycle) held_released = 1;
+        if (anchor_handshake >= 0 && held_released) anchor_state = FINISHED;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // the channel's ready is low from the hold to the grant
+  function bit anchor_holds(anchor_e channel);
+    if (anchor == ANCHOR_AW && channel == ANCHOR_W && anchor_hold_both)
+      return anchor_state == HOLDING || (anchor_state == SCHEDULED && !anchor_granted);
+    if (anchor != channel || anchor_passing) return 0;
+    return anchor_state == HOLDING || (anchor_state == SCHEDULED && !anchor_granted);
+  endfunction
+
+  function bit anchor_forces(anchor_e channel);
+    if (anchor == ANCHOR_AW && channel == ANCHOR_W && anchor_hold_both) return anchor_granting;
+    return anchor == channel && (anchor_granting || anchor_passing);
+  endfunction
+
   function void set_ready_stall(int percent);
     arready_stall_percent = percent;
     awready_stall_percent = percent;
@@ -268,6 +441,7 @@ class axi_memory;
       sample_write_data();
       sample_write_response();
       match_writes();
+      step_anchor();
       drive();
       sample_port();
     end
@@ -333,6 +507,8 @@ class axi_memory;
   function void sample_read_data();
     if (!(beat_presented && vif.rready)) return;
     beat_presented = 0;
+    if (held_read && held_presented && presented_id == held_id && error_handshake < 0)
+      error_handshake = sys.cycle;
     read_queue[presented_id][0].sent++;
     if (read_queue[presented_id][0].sent == read_queue[presented_id][0].beats) begin
       read_log[read_queue[presented_id][0].log_index].done_cycle = sys.cycle;
@@ -398,6 +574,8 @@ class axi_memory;
   function void sample_write_response();
     if (!(response_presented && vif.bready)) return;
     response_presented = 0;
+    if (held_error && !held_read && held_presented && error_handshake < 0)
+      error_handshake = sys.cycle;
     write_log[response_queue[0].log_index].done_cycle = sys.cycle;
     void'(response_queue.pop_front());
     writes_outstanding--;
@@ -455,10 +633,31 @@ class axi_memory;
   function int pick_read_id();
     int eligible[$];
     int best;
-    for (int id = 0; id < 16; id++)
-    if (read_queue[id].size() > 0 && read_queue[id][0].ready_cycle <= sys.cycle)
-      eligible.push_back(id);
+    for (int id = 0; id < 16; id++) begin
+      if (read_queue[id].size() > 0 && read_queue[id][0].ready_cycle <= sys.cycle) begin
+        if (holding_errors()) begin
+          longint unsigned addr;
+          addr = read_queue[id][0].addr + 32 * read_queue[id][0].sent;
+          if (error_at(addr, addr + 31, 0) != 0) begin
+            if (!held_error) begin
+              held_error = 1;
+              held_read = 1;
+              held_id = id;
+            end
+            continue;
+          end
+        end
+        eligible.push_back(id);
+      end
+    end
     if (eligible.size() == 0) return -1;
+    // the released beat goes first
+    if (held_read && held_released && !held_presented)
+      foreach (eligible[i])
+      if (eligible[i] == held_id) begin
+        held_presented = 1;
+        return held_id;
+      end
     if (!interleave)
       foreach (read_queue[id])
       if (read_queue[id].size() > 0 && read_queue[id][0].sent > 0) return id;
@@ -472,12 +671,23 @@ class axi_memory;
   endfunction
 
   function void drive();
+    bit aw_ready;
+    bit w_ready;
+    bit read_released;
+    bit response_due;
+    bit response_held;
+    bit response_released;
     vif.arready <= !chance(arready_stall_percent);
-    vif.awready <= !hold_awready && !chance(awready_stall_percent);
-    vif.wready  <= !chance(wready_stall_percent);
+    aw_ready = !hold_awready && !anchor_holds(ANCHOR_AW);
+    if (aw_ready && !anchor_forces(ANCHOR_AW)) aw_ready = !chance(awready_stall_percent);
+    vif.awready <= aw_ready;
+    w_ready = !anchor_holds(ANCHOR_W);
+    if (w_ready && !anchor_forces(ANCHOR_W)) w_ready = !chance(wready_stall_percent);
+    vif.wready <= w_ready;
 
     // read data, one beat of any ready ID per cycle
-    if (!beat_presented && !chance(rvalid_stall_percent)) begin
+    read_released = held_read && held_released && !held_presented;
+    if (!beat_presented && (read_released || !chance(rvalid_stall_percent))) begin
       int id;
       id = pick_read_id();
       if (id >= 0) begin
@@ -506,11 +716,16 @@ class axi_memory;
     end
     vif.rvalid <= beat_presented;
 
-    // write responses in order
-    if (!response_presented && response_queue.size() > 0 &&
-        response_queue[0].ready_cycle <= sys.cycle && !chance(
-            bvalid_stall_percent
-        )) begin
+    // write responses in order, an error held while armed
+    response_due = !response_presented && response_queue.size() > 0 &&
+        response_queue[0].ready_cycle <= sys.cycle;
+    response_held = response_due && response_queue[0].resp != 0 && holding_errors() &&
+        !(held_error && held_read);
+    response_released = response_due && held_error && !held_read && !held_presented &&
+        response_queue[0].resp != 0;
+    if (response_held) held_error = 1;
+    else if (response_due && (response_released || !chance(bvalid_stall_percent))) begin
+      if (response_released) held_presented = 1;
       vif.bid   <= 0;
       vif.bresp <= response_queue[0].resp;
       response_presented = 1;

@@ -46,6 +46,7 @@ package bmx_tb_pkg;
   `include "coverage.svh"
   `include "ref_model.svh"
   `include "axi_memory.svh"
+  `include "order_monitor.svh"
   `include "memory_profile.svh"
   `include "axil_driver.svh"
   `include "job_builder.svh"
@@ -83,6 +84,7 @@ package bmx_tb_pkg;
   `include "test_k_split.svh"
   `include "test_epilogue_values.svh"
   `include "test_constrained.svh"
+  `include "test_poison.svh"
   `include "test_select.svh"
 
 endpackage

@@ -3,6 +3,7 @@ class env;
   virtual bmx_axi_if axi;
   mem_image image;
   axi_memory memory;
+  order_monitor order;
   axil_driver host;
   job_builder builder;
   scoreboard board;
@@ -34,6 +35,7 @@ class env;
     this.axi = axi;
     image = new($urandom);
     memory = new(axi, sys, image);
+    order = new(axi, sys);
     host = new(sys);
     builder = new(image, 64'h0000_A000_0000_0000 + 64'($urandom_range(255)) * 64'h1_0000_0000);
     board = new(image, memory);
@@ -45,6 +47,7 @@ class env;
     host.idle();
     fork
       memory.run();
+      order.run();
     join_none
   endtask
 
@@ -285,6 +288,7 @@ class env;
     if (!descriptors_discarded && memory.count_reads)
       board.check_descriptor_reads(ring_regions, descriptor_submissions);
     board.final_check();
+    order.report();
     tb_info($sformatf(
             "peak outstanding: %0d reads, %0d writes", memory.peak_reads, memory.peak_writes));
   endtask
