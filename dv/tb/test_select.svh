@@ -60,6 +60,13 @@ class test_select;
       "format_transpose", "bank_stride_formats", "mxfp4_1x16": t = test_formats::new(e, name, name);
       "k_split": t = test_k_split::new(e, name);
       "epilogue_values", "epilogue_narrow_c": t = test_epilogue_values::new(e, name, name);
+      "poison_aw_write": t = test_poison::new(e, name, "a", "w", -6, 3, "0f");
+      "poison_aw_read": t = test_poison::new(e, name, "a", "r", -6, 3, "0f");
+      "poison_aw_next_read": t = test_poison::new(e, name, "a", "n", -6, 3, "0f");
+      "poison_w_write": t = test_poison::new(e, name, "w", "w", -6, 3, "0f");
+      "poison_w_read": t = test_poison::new(e, name, "w", "r", -6, 3, "0f");
+      "poison_w_next_read": t = test_poison::new(e, name, "w", "n", -6, 3, "0f");
+      "poison_sweep": t = test_poison::new(e, name, "aw", "wrn", -14, 10, "0f");
       default: t = random_tests::create(name, e);
     endcase
     return t;
