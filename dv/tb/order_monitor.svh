@@ -13,6 +13,7 @@ class order_monitor;
     bit [11:0] addr;
     bit [31:0] data;
     bit [3:0]  strobe;
+    longint    cycle;
   } register_write_t;
   bit [11:0] register_addresses[$];
   bit [35:0] register_data[$];
@@ -26,6 +27,7 @@ class order_monitor;
     bit is_record;
     longint accept_cycle;
     int reads_open;
+    longint settled;
   } address_t;
   typedef struct {
     int beats;
@@ -39,12 +41,16 @@ class order_monitor;
   int data_open;
   int records_open;
   int reads_open;
+  longint last_read_issue;
+  longint last_finish;
 
   // the halt, from an error record or a failed record until the resume
   bit halted;
   bit halt_answered;
   bit halt_resumed;
+  bit halt_stops_reads;
   longint halt_start;
+  longint resume_after;
   longint unsigned halt_record;
   string halt_cause;
 
@@ -74,6 +80,8 @@ class order_monitor;
     data_open = 0;
     records_open = 0;
     reads_open = 0;
+    last_read_issue = -1;
+    last_finish = -1;
     halted = 0;
   endfunction
 
@@ -123,6 +131,7 @@ class order_monitor;
       data = register_data.pop_front();
       write.strobe = data[35:32];
       write.data = data[31:0];
+      write.cycle = sys.cycle;
       register_writes.push_back(write);
     end
     if (sys.bvalid && sys.bready && register_writes.size() > 0) begin
@@ -141,7 +150,7 @@ class order_monitor;
 
   function void apply_register(register_write_t write);
     case (write.addr)
-      REG_CTRL: if (write.strobe[0] && write.data[1]) last_resume = sys.cycle;
+      REG_CTRL: if (write.strobe[0] && write.data[1]) last_resume = write.cycle;
       REG_RING_BASE_LO, REG_RING_BASE_HI: next_slot = 0;
       REG_RING_SIZE: begin
         if (write.strobe[0]) ring_size = write.data[4:0];
@@ -154,8 +163,23 @@ class order_monitor;
   endfunction
 
   function void sample_reads();
-    if (vif.arvalid && vif.arready) reads_open++;
-    if (vif.rvalid && vif.rready && vif.rlast) reads_open--;
+    if (vif.arvalid && vif.arready) begin
+      reads_open++;
+      last_read_issue = sys.cycle;
+      if (halted && halt_stops_reads)
+        violation($sformatf(
+                  "read at %h issued at cycle %0d while halted by %s at %h (cycle %0d), before the resume",
+                  vif.araddr,
+                  sys.cycle,
+                  halt_cause,
+                  halt_record,
+                  halt_start
+                  ));
+    end
+    if (vif.rvalid && vif.rready && vif.rlast) begin
+      reads_open--;
+      last_finish = sys.cycle;
+    end
   endfunction
 
   function void sample_write_address();
@@ -166,6 +190,7 @@ class order_monitor;
     address.is_record = is_record(vif.awaddr);
     address.accept_cycle = sys.cycle;
     address.reads_open = reads_open;
+    address.settled = last_finish;
 
     if (halted)
       violation($sformatf(
@@ -269,19 +294,32 @@ class order_monitor;
               address.addr,
               address.accept_cycle
               ));
+    if (last_read_issue > address.accept_cycle)
+      violation($sformatf(
+                "read issued at cycle %0d after the error record at %h (cycle %0d)",
+                last_read_issue,
+                address.addr,
+                address.accept_cycle
+                ));
     halted = 1;
+    halt_stops_reads = 1;
     halt_cause = $sformatf("the error record (code %h)", code);
     halt_record = address.addr;
     halt_start = address.accept_cycle;
     halt_answered = 1;
     foreach (awaiting_response[i])
     if (awaiting_response[i].accept_cycle == address.accept_cycle) halt_answered = 0;
-    halt_resumed = last_resume >= address.accept_cycle;
+
+    // STATUS.halted may have been set in any cycle after the last transfer
+    // that finished before the record, and a resume from then on is kept
+    resume_after = address.settled + 1;
+    halt_resumed = last_resume >= resume_after;
   endfunction
 
   function void sample_write_response();
     address_t address;
     if (!(vif.bvalid && vif.bready)) return;
+    last_finish = sys.cycle;
     if (awaiting_response.size() == 0) return;
     address = awaiting_response.pop_front();
     if (!address.is_record) begin
@@ -296,12 +334,16 @@ class order_monitor;
         halt_cause   = "the failed error record";
         halt_resumed = 0;
         halt_start   = sys.cycle;
+        resume_after = sys.cycle;
       end
     end else if (vif.bresp[1]) begin
+      // reads of discarded jobs may still be issued until the halt is set
       halted = 1;
+      halt_stops_reads = 0;
       halt_cause = "the failed record";
       halt_record = address.addr;
       halt_start = sys.cycle;
+      resume_after = sys.cycle;
       halt_answered = 1;
       halt_resumed = 0;
     end
@@ -309,7 +351,7 @@ class order_monitor;
 
   function void check_resume();
     if (!halted) return;
-    if (last_resume >= halt_start) halt_resumed = 1;
+    if (last_resume >= resume_after) halt_resumed = 1;
     if (halt_answered && halt_resumed) halted = 0;
   endfunction
 
