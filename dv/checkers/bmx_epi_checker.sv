@@ -127,6 +127,17 @@ module bmx_epi_checker (
   c_c_wait :
   cover property (c_wait);
 
+  // poison rising in the cycle of a header handshake or of a beat held by a full buffer
+  logic [`BMX_JOBS-1:0] poison_last;
+  always @(posedge clk) poison_last <= poison;
+  c_poison_header :
+  cover property (wq_valid && wq_ready && poison[wq_job] && !poison_last[wq_job]);
+  c_poison_beat_held :
+  cover property (wd_valid && !wd_ready && |(poison & ~poison_last));
+  c_drop_before_beats :
+  cover property (wq_valid && wq_ready && wq_drop &&
+                  claimed + int'(wq_len) + 1 > sent + ((wd_valid && wd_ready) ? 1 : 0));
+
 endmodule
 
 bind bmx_epi bmx_epi_checker u_epi_checker (
