@@ -73,6 +73,7 @@ class axi_memory;
   longint anchor_release_cycle;
   longint anchor_handshake;
   longint error_handshake;
+  int anchor_burst;
   bit anchor_granting;
   bit anchor_granted;
   bit anchor_passing;
@@ -100,6 +101,7 @@ class axi_memory;
     longint accept_cycle;
     longint done_cycle;
     bit [1:0] resp;
+    longint unsigned first_byte;
   } burst_log_t;
   burst_log_t read_log [$];
   burst_log_t write_log[$];
@@ -240,7 +242,8 @@ class axi_memory;
   // offset is the release cycle minus the grant cycle; skip data bursts go
   // through before the channel is held, and fill cycles pass between the
   // first held offer and the earlier of grant and release. With both set, an
-  // AW anchor holds WREADY low as well, so the write buffer fills.
+  // AW anchor holds WREADY low as well from the offer, so the write buffer
+  // fills.
   function void arm_anchor(anchor_e channel, int offset, int skip, int fill, bit both = 0);
     anchor = channel;
     anchor_hold_both = both;
@@ -254,6 +257,7 @@ class axi_memory;
     anchor_release_cycle = -1;
     anchor_handshake = -1;
     error_handshake = -1;
+    anchor_burst = -1;
     anchor_granting = 0;
     anchor_granted = 0;
     anchor_passing = 0;
@@ -304,7 +308,11 @@ class axi_memory;
       offered = vif.wvalid && !vif.wready;
       taken   = vif.wvalid && vif.wready;
     end
-    is_record = phase_of(vif.awaddr, 1) == PHASE_RECORD_WRITE;
+    // the next beat belongs to the oldest address still waiting for data
+    if (anchor == ANCHOR_AW) is_record = phase_of(vif.awaddr, 1) == PHASE_RECORD_WRITE;
+    else if (current_beats.size() == 0 && address_queue.size() > 0)
+      is_record = phase_of(address_queue[0].addr, 1) == PHASE_RECORD_WRITE;
+    else is_record = 0;
     anchor_passing = 0;
     case (anchor_state)
       ARMED:
@@ -313,7 +321,8 @@ class axi_memory;
         anchor_hold_start = sys.cycle;
       end
       SKIPPING: begin
-        if (vif.awvalid && vif.awready && !is_record) anchor_skipped++;
+        if (vif.awvalid && vif.awready && phase_of(vif.awaddr, 1) != PHASE_RECORD_WRITE)
+          anchor_skipped++;
         if (anchor_skipped >= anchor_skip) begin
           anchor_state = HOLDING;
           anchor_hold_start = sys.cycle;
@@ -321,7 +330,7 @@ class axi_memory;
       end
       HOLDING: begin
         // a completion record is let through, only data bursts anchor
-        if (anchor == ANCHOR_AW && offered && is_record) anchor_passing = 1;
+        if (offered && is_record) anchor_passing = 1;
         else if (offered) begin
           longint start;
           anchor_offer_cycle = sys.cycle;
@@ -345,10 +354,16 @@ class axi_memory;
           anchor_granting  = 0;
           anchor_handshake = sys.cycle;
         end
+        // W bursts follow the AW order, so the granted beat belongs to the
+        // burst after every burst whose data has been taken
         if (!anchor_granted && sys.cycle >= anchor_grant_cycle) begin
           anchor_granting = 1;
           anchor_granted = 1;
-          held_buffered_beats = issued_beats_waiting();
+          // every beat of an offered data address is already buffered
+          held_buffered_beats = issued_beats_waiting() +
+              (anchor == ANCHOR_AW ? int'(vif.awlen) + 1 : 0);
+          anchor_burst = anchor == ANCHOR_AW ? write_log.size() :
+              write_log.size() - address_queue.size() + data_bursts.size();
         end
         if (sys.cycle >= anchor_release_cycle) held_released = 1;
         if (anchor_handshake >= 0 && held_released) anchor_state = FINISHED;
@@ -359,8 +374,10 @@ class axi_memory;
 
   // the channel's ready is low from the hold to the grant
   function bit anchor_holds(anchor_e channel);
+    // W is held only once the data address waits, so that a completion
+    // record let through before it can finish
     if (anchor == ANCHOR_AW && channel == ANCHOR_W && anchor_hold_both)
-      return anchor_state == HOLDING || (anchor_state == SCHEDULED && !anchor_granted);
+      return anchor_state == SCHEDULED && !anchor_granted;
     if (anchor != channel || anchor_passing) return 0;
     return anchor_state == HOLDING || (anchor_state == SCHEDULED && !anchor_granted);
   endfunction
@@ -485,6 +502,7 @@ class axi_memory;
       entry.accept_cycle = sys.cycle;
       entry.done_cycle = -1;
       entry.resp = 0;
+      entry.first_byte = entry.addr;
       read_log.push_back(entry);
       burst.id = vif.arid;
       burst.addr = vif.araddr;
@@ -537,6 +555,7 @@ class axi_memory;
       entry.accept_cycle = sys.cycle;
       entry.done_cycle = -1;
       entry.resp = 0;
+      entry.first_byte = entry.addr;
       write_log.push_back(entry);
       address.addr = vif.awaddr;
       address.beats = vif.awlen + 1;
@@ -626,6 +645,7 @@ class axi_memory;
           (write_jitter > 0 ? $urandom_range(write_jitter) : 0) + extra_delay(low, high, 1);
       response.log_index = address.log_index;
       write_log[address.log_index].resp = response.resp;
+      write_log[address.log_index].first_byte = low;
       response_queue.push_back(response);
     end
   endfunction
