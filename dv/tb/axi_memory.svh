@@ -64,6 +64,7 @@ class axi_memory;
   int anchor_offset;
   int anchor_skip;
   int anchor_fill;
+  int anchor_lead;
   bit anchor_hold_both;
   int anchor_timeout = 50_000;
   int anchor_skipped;
@@ -240,16 +241,20 @@ class axi_memory;
   endfunction
 
   // offset is the release cycle minus the grant cycle; skip data bursts go
-  // through before the channel is held, and fill cycles pass between the
-  // first held offer and the earlier of grant and release. With both set, an
-  // AW anchor holds WREADY low as well from the offer, so the write buffer
+  // through before the channel is held. The grant comes fill plus lead
+  // cycles after the first held offer, with the lead at least minus the
+  // offset, so the release never precedes the fill and moves against the
+  // engine's own write stream as the offset changes. With both set, an AW
+  // anchor holds WREADY low as well from the offer, so the write buffer
   // fills.
-  function void arm_anchor(anchor_e channel, int offset, int skip, int fill, bit both = 0);
+  function void arm_anchor(anchor_e channel, int offset, int skip, int fill, bit both = 0,
+                           int lead = 0);
     anchor = channel;
     anchor_hold_both = both;
     anchor_offset = offset;
     anchor_skip = skip;
     anchor_fill = fill;
+    anchor_lead = lead > -offset ? lead : -offset;
     anchor_state = ARMED;
     anchor_skipped = 0;
     anchor_offer_cycle = -1;
@@ -335,7 +340,7 @@ class axi_memory;
           longint start;
           anchor_offer_cycle = sys.cycle;
           start = sys.cycle + 1 + anchor_fill;
-          anchor_grant_cycle = anchor_offset >= 0 ? start : start - anchor_offset;
+          anchor_grant_cycle = start + anchor_lead;
           anchor_release_cycle = anchor_grant_cycle + anchor_offset;
           anchor_state = SCHEDULED;
         end else if (sys.cycle - anchor_hold_start > anchor_timeout) begin
