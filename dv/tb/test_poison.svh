@@ -9,16 +9,22 @@ class test_poison extends test_base;
   source_e sources[$];
   int first_offset;
   int last_offset;
+  int covered_first = 1;
+  int covered_last = 0;
   int fills[$];
+  bit fill_both[$];
   int point_cycles = 200_000;
   longint unsigned region_start;
   longint unsigned keep_regions;
   int points_run;
   int offsets_seen[int];
 
+  // offsets from covered_first to covered_last are left to the regression
   function new(env e, string name, string anchor_names, string source_names, int first_offset,
-               int last_offset, string fill_names);
+               int last_offset, string fill_names, int covered_first = 1, int covered_last = 0);
     super.new(e, name);
+    this.covered_first = covered_first;
+    this.covered_last  = covered_last;
     foreach (anchor_names[i]) begin
       if (anchor_names[i] == "a") anchors.push_back(axi_memory::ANCHOR_AW);
       if (anchor_names[i] == "w") anchors.push_back(axi_memory::ANCHOR_W);
@@ -28,22 +34,46 @@ class test_poison extends test_base;
       if (source_names[i] == "r") sources.push_back(FROM_READ);
       if (source_names[i] == "n") sources.push_back(FROM_NEXT_READ);
     end
-    foreach (fill_names[i]) begin
-      if (fill_names[i] == "0") fills.push_back(0);
-      if (fill_names[i] == "f") fills.push_back(150);
-    end
     this.first_offset = first_offset;
     this.last_offset  = last_offset;
+
+    // a window or fills from the command line replace those of the test
+    void'($value$plusargs("POISON_FILLS=%s", fill_names));
+    if ($value$plusargs("POISON_FIRST=%d", this.first_offset) |
+        $value$plusargs("POISON_LAST=%d", this.last_offset)) begin
+      covered_first = 1;
+      covered_last  = 0;
+    end
+    foreach (fill_names[i]) begin
+      if (fill_names[i] == "0") add_fill(0, 0);
+      if (fill_names[i] == "f") add_fill(150, 1);
+      if (fill_names[i] == "a") add_fill(150, 0);
+    end
+  endfunction
+
+  // with both set, an AW anchor holds WREADY low as well
+  function void add_fill(int cycles, bit both);
+    fills.push_back(cycles);
+    fill_both.push_back(both);
   endfunction
 
   virtual function void configure();
     int points;
-    points = anchors.size() * sources.size() * fills.size() * (last_offset - first_offset + 1);
+    points = 0;
+    for (int offset = first_offset; offset <= last_offset; offset++) if (!covered(offset)) points++;
+    points = points * anchors.size() * sources.size() * fills.size();
     e.memory.read_latency = 30;
     e.memory.read_jitter = 4;
     e.memory.write_latency = 16;
+    e.memory.write_jitter = 8;
+    e.memory.set_ready_stall(10);
     e.memory.count_reads = 0;
     watchdog_limit = longint'(points) * point_cycles + 100_000;
+  endfunction
+
+  // offsets that the regression tests already run
+  function bit covered(int offset);
+    return offset >= covered_first && offset <= covered_last;
   endfunction
 
   function job make(int unsigned m, int unsigned n, int unsigned k,
@@ -96,7 +126,7 @@ class test_poison extends test_base;
     e.builder.next_free = region_start;
   endtask
 
-  task run_point(axi_memory::anchor_e anchor, source_e source, int offset, int fill);
+  task run_point(axi_memory::anchor_e anchor, source_e source, int offset, int fill, bit both);
     job jobs[$];
     job target;
     longint unsigned addr;
@@ -156,7 +186,8 @@ class test_poison extends test_base;
     jobs.push_back(make(33, 64, 32, OUT_INT32, 1));
 
     e.memory.add_error(addr, addr, is_write, resp);
-    e.memory.arm_anchor(anchor, offset, skip, fill, anchor == axi_memory::ANCHOR_AW && fill > 0);
+    e.memory.arm_anchor(anchor, offset, skip, fill, anchor == axi_memory::ANCHOR_AW && both,
+                        first_offset < 0 ? -first_offset : 0);
     e.submit(jobs);
     e.wait_done(point_cycles);
 
@@ -175,16 +206,26 @@ class test_poison extends test_base;
                e.memory.anchor_handshake,
                e.memory.error_handshake
                ));
+    if (e.memory.anchor_burst < 0 || e.memory.anchor_burst >= e.memory.write_log.size())
+      tb_error($sformatf("the anchored %s transfer has no write address", channel));
+    else if (e.memory.phase_of(e.memory.write_log[e.memory.anchor_burst].first_byte, 1) !=
+             PHASE_C_WRITE)
+      tb_error($sformatf(
+               "the anchored %s transfer belongs to the write at %h, which is not C",
+               channel,
+               e.memory.write_log[e.memory.anchor_burst].addr
+               ));
     difference = int'(e.memory.error_handshake - e.memory.anchor_handshake);
     offsets_seen[difference] = 1;
     tb_info($sformatf(
-            "point %0d: %s on the %s, %s anchor, offset %0d, fill %0d, skip %0d: error taken %0d cycles after the %s handshake, %0d beats of issued bursts waiting",
+            "point %0d: %s on the %s, %s anchor, offset %0d, fill %0d%s, skip %0d: error taken %0d cycles after the %s handshake, %0d beats of issued bursts waiting",
             points_run,
             response,
             kind,
             channel,
             offset,
             fill,
+            fill > 0 && !both && anchor == axi_memory::ANCHOR_AW ? " (address only)" : "",
             skip,
             difference,
             channel,
@@ -210,7 +251,8 @@ class test_poison extends test_base;
       foreach (sources[s])
         foreach (fills[f])
           for (int offset = first_offset; offset <= last_offset; offset++) begin
-            run_point(anchors[a], sources[s], offset, fills[f]);
+            if (covered(offset)) continue;
+            run_point(anchors[a], sources[s], offset, fills[f], fill_both[f]);
             if (error_count != 0) begin
               tb_error($sformatf("sweep stopped at point %0d", points_run));
               return;

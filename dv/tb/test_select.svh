@@ -66,7 +66,7 @@ class test_select;
       "poison_w_write": t = test_poison::new(e, name, "w", "w", -6, 3, "0f");
       "poison_w_read": t = test_poison::new(e, name, "w", "r", -6, 3, "0f");
       "poison_w_next_read": t = test_poison::new(e, name, "w", "n", -6, 3, "0f");
-      "poison_sweep": t = test_poison::new(e, name, "aw", "wrn", -14, 10, "0f");
+      "poison_sweep": t = test_poison::new(e, name, "aw", "wrn", -14, 10, "0f", -6, 3);
       default: t = random_tests::create(name, e);
     endcase
     return t;
