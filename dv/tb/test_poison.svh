@@ -141,13 +141,17 @@ class test_poison extends test_base;
     string channel;
     string kind;
     string response;
+    string fill_kind;
 
     resp = points_run % 2 ? 2'b11 : 2'b10;
     response = resp == 2'b10 ? "SLVERR" : "DECERR";
     channel = anchor == axi_memory::ANCHOR_AW ? "AW" : "W";
     c_input = (points_run / 2) % 2;
     shape = points_run % 3;
+    // a held C input beat stops the drain within a few rows, so no C burst
+    // is skipped for it
     skip = source == FROM_WRITE ? (points_run / 3) % 3 : (points_run / 3) % 4;
+    if (source == FROM_READ && c_input) skip = 0;
     errors_before = e.errors_seen;
     hits_before = e.memory.error_hits;
 
@@ -216,6 +220,7 @@ class test_poison extends test_base;
                e.memory.write_log[e.memory.anchor_burst].addr
                ));
     difference = int'(e.memory.error_handshake - e.memory.anchor_handshake);
+    fill_kind = fill > 0 && !both && anchor == axi_memory::ANCHOR_AW ? " (address only)" : "";
     offsets_seen[difference] = 1;
     tb_info($sformatf(
             "point %0d: %s on the %s, %s anchor, offset %0d, fill %0d%s, skip %0d: error taken %0d cycles after the %s handshake, %0d beats of issued bursts waiting",
@@ -225,7 +230,7 @@ class test_poison extends test_base;
             channel,
             offset,
             fill,
-            fill > 0 && !both && anchor == axi_memory::ANCHOR_AW ? " (address only)" : "",
+            fill_kind,
             skip,
             difference,
             channel,
