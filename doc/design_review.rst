@@ -164,8 +164,13 @@ of the streamed write contract and the two load walkers. A test named here runs 
        committed, and only ``wq_drop`` of an offered header may change.
      - ``axi_write_error``, ``c_input_read_error_slverr`` and
        ``c_input_read_error_decerr``, and the AXI unit testbench, which drops
-       bursts whose header comes before, with or after its beats. No test
-       places the poison in the cycle that a header is accepted.
+       bursts whose header comes before, with or after its beats. The poison
+       tests (``poison_aw_*``, ``poison_w_*`` and ``poison_sweep``) sweep a
+       held error response from −14 to +10 cycles around a C address or
+       beat, with and without a full write buffer. The epilogue checker's
+       cover point ``c_poison_header`` saw a poison bit rise in the cycle of
+       a header handshake of its tag in 3 of their 300 points, all of which
+       passed. The verification page gives the counts of each test.
    * - 16
      - A drop header that counted only the beats already handed over would
        leave a beat on offer unclaimed, and it could later be written as the
@@ -175,8 +180,10 @@ of the streamed write contract and the two load walkers. A test named here runs 
      - A drop header claims every committed beat of the open burst, including
        a beat on offer. A burst is open only once a beat is committed, so no
        header claims zero beats.
-     - As row 15. No test places the poison in the cycle that a beat is on
-       offer with WREADY low.
+     - As row 15. The cover point ``c_poison_beat_held`` saw a poison bit
+       rise while a beat waited with ``wd_ready`` low 48 times, and
+       ``c_drop_before_beats`` a drop header accepted ahead of some of its
+       beats 101 times, and every point passed.
    * - 17
      - The halt rule on the interface page (every issued write has its
        response) could be met while a header with buffered beats was still
@@ -185,8 +192,10 @@ of the streamed write contract and the two load walkers. A test named here runs 
      - The interface page now asks for every C burst whose data was produced
        to be issued and answered, or discarded. The design waits for every
        unit to be idle before the flush, which already covered this.
-     - ``axi_write_error`` and ``error_last_panel``. No test checks the order
-       of C writes against the error record on the bus.
+     - ``axi_write_error``, ``error_last_panel`` and the poison tests. The
+       testbench's write-order monitor checks in every top-level test that
+       no read is outstanding when an error record is issued and that no C
+       write or read follows it before the resume.
    * - 18
      - With two load walkers the B side can finish a panel before the A side
        (a 4 × 1 block with a long A stride), so a sequencer that closed a half

@@ -272,6 +272,16 @@ Tests
        memory, before its response and the interrupt, with 250-cycle
        reads. The resume is taken and the discarded jobs run without a
        second one.
+   * - ``poison_aw_write``, ``poison_aw_read``, ``poison_aw_next_read``,
+       ``poison_w_write``, ``poison_w_read``, ``poison_w_next_read``,
+       ``poison_sweep``
+     - An error response held by the memory model and released at a set
+       offset from a C address or beat that the model grants, swept over a
+       window of offsets with and without a full write buffer, under 10%
+       random ready deassertion. The error is a C write response, a read of
+       the storing job or a read of the job behind it. Every point is
+       checked in full before the next (see Poison timing on the
+       verification page).
 
 Directed tests of errors, full queues, reset and formats
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -397,6 +407,11 @@ Cover points
      - ``read_contexts_full``, ``write_buffer_full``, ``c_input_ring_full``
    * - A register access in the first cycle after reset
      - ``reset_traffic``, ``reset_first_cycle``
+   * - A poison bit rising in the cycle of a burst header handshake, or
+       while a beat waits for a full write buffer
+     - the poison tests, counted by the cover points ``c_poison_header``,
+       ``c_poison_beat_held`` and ``c_drop_before_beats`` rather than reached
+       by construction (see Poison timing on the verification page)
 
 The cover points above are reached by construction. Those collected as
 coverage data are listed under Functional coverage. The ``cover property``

@@ -400,6 +400,220 @@ has already finished, and spad_idle must cover compute commands that carry no
 release, because the half of a poisoned job is freed by the flush without a
 half_free.
 
+Poison timing
+-------------
+
+An AXI error response poisons its job and every later job, and the write path
+must then write or drop each C burst whatever the cycle in which the poison
+reaches it. Two cycles matter most (rows 15 and 16 of the design review): the
+cycle in which a burst header is accepted, and a cycle in which a beat waits
+at the input of a full write buffer. Neither the header handshake nor the
+latency from an error response to the poison can be seen at the ports, so the
+poison tests sweep the error over a window of cycles around a write transfer
+that the memory model controls.
+
+The memory model is armed before the jobs of a point are submitted. It then
+holds back the first error response that falls due (an error read beat, or
+the error write response of an earlier C burst) and releases it at a set
+offset from a write transfer that it grants itself. With an AW anchor it lets
+a number of C bursts through (the skip), then holds AWREADY low and grants the
+first C address offered. A completion record offered in that time is let
+through. With a W anchor it holds WREADY low in the same way and grants the
+first beat offered of a C burst. The offset is the release cycle minus the
+grant cycle, so the error handshake lands that many cycles after the anchored
+handshake, or later when RREADY is low. Each point logs the difference it
+measured and fails if the anchored transfer does not belong to a C burst.
+
+The grant comes a fixed lead after the first offer, as many cycles as the
+most negative offset of the test (6 in the regression, 14 in the sweep).
+The release therefore moves against the engine's own write stream as the
+offset changes, and not only against the grant. In half of the points the
+held channel stays low for a further 150 cycles (the fill). With an AW
+anchor, WREADY is held low from the offer to the grant as well, so the write
+buffer fills behind the held address. The buffer cannot be seen at the ports,
+so each point logs a lower bound of the beats it holds at the grant, which is
+the beats of issued bursts whose W has not been sent plus the beats of the
+held address. Outside the held channel, the grant
+and the release, every ready and valid of the memory model is deasserted at
+random in 10% of cycles. Reads return after 30 to 34 cycles and write
+responses after 16 to 24 cycles.
+
+Each point queues one doorbell of a 32×32×32 job, the storing job, the job
+that fails (the same job for the first two sources below) and two later jobs,
+the second with C input. From point to point the response alternates between
+SLVERR and DECERR, the storing job's C input between off and on, and its
+shape among INT32 rows of 128 elements (16-beat bursts), BF16 rows of 200
+elements at a C base 6 bytes into a beat with a 448-byte stride, and FP32
+rows of 96 elements with ReLU and column scale. The skip runs from 0 to 2 for
+the write response and from 0 to 3 for the reads. It is 0 for a C input read,
+because the held beat stops the drain within a few rows and the model would
+otherwise wait for a C address that is never offered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Error
+     - Code
+   * - Write response
+     - The C burst that holds row 6 of a 40-row job
+     - 0x15
+   * - Read of the storing job
+     - A row M − 8 of a job of two block rows (M of 136 or 200), or C input
+       row M − 8 when the job has C input. The first block row is stored
+       while an A beat is held, and the rows ahead of row M − 8 while a C
+       input beat is held.
+     - 0x11, 0x14
+   * - Read of the next job
+     - A row 20 of a 64×64×64 job that loads while the 40-row job ahead of it
+       stores
+     - 0x11
+
+After the error record the environment resumes, the discarded jobs run again
+and a clean job follows. Before the next point the scoreboard checks the
+point in full: C of every good job against the reference model, every owned
+byte written once by a good job and at most once by the failed job, no byte
+outside C and the completion ring, the failed job's record and code,
+STATUS, ERROR_INFO with its response, and the write order below. The cycle
+watchdog and a limit of 200,000 cycles on each wait for completions stop a
+hang. The next point allocates its jobs again from the same start address
+with clean write counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Anchor and source
+     - Offsets, fills
+     - List
+   * - ``poison_aw_write``, ``poison_aw_read``, ``poison_aw_next_read``
+     - AW, each source
+     - −6 to +3, fill 0 and 150 (20 points)
+     - regression
+   * - ``poison_w_write``, ``poison_w_read``, ``poison_w_next_read``
+     - W, each source
+     - −6 to +3, fill 0 and 150 (20 points)
+     - regression
+   * - ``poison_sweep``
+     - both anchors, every source
+     - −14 to −7 and +4 to +10, fill 0 and 150 (180 points)
+     - long
+
+The plusargs ``+POISON_FIRST=``, ``+POISON_LAST=`` and ``+POISON_FILLS=``
+replace the window and the fills of a test (fill letters ``0``, ``f`` for 150
+cycles, and ``a`` for 150 cycles with an AW anchor that leaves WREADY free).
+
+Whether a point reached the cycle it aims at is recorded by three cover
+points of the epilogue checker, on the epilogue's own ports:
+``c_poison_header`` (a poison bit rises in the cycle in which a header of that
+tag is accepted), ``c_poison_beat_held`` (a poison bit rises while a beat is
+offered with ``wd_ready`` low) and ``c_drop_before_beats`` (a drop header is
+accepted before every beat it claims has been handed over). The counts below
+come from the coverage data of one ``make test`` run, each test at its own
+seed. Every point of these runs passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Points
+     - ``c_poison_header``
+     - ``c_poison_beat_held``
+     - ``c_drop_before_beats``
+   * - ``poison_aw_write``
+     - 20
+     - 1
+     - 6
+     - 12
+   * - ``poison_aw_read``
+     - 20
+     - 0
+     - 1
+     - 6
+   * - ``poison_aw_next_read``
+     - 20
+     - 0
+     - 0
+     - 0
+   * - ``poison_w_write``
+     - 20
+     - 0
+     - 10
+     - 14
+   * - ``poison_w_read``
+     - 20
+     - 0
+     - 1
+     - 7
+   * - ``poison_w_next_read``
+     - 20
+     - 0
+     - 2
+     - 0
+   * - ``poison_sweep``
+     - 180
+     - 2
+     - 28
+     - 62
+
+The cycle of a header handshake is reached rarely. Apart from these tests,
+only ``c_input_read_error_decerr`` reached ``c_poison_header`` (once), and no
+other test of the regression reached the other two points. Before the lead
+was added, 159 points of the write response source with an AW anchor, over
+offsets of −40 to +12 and every fill, never reached ``c_poison_header``,
+because a negative offset then delayed only the grant, and the release came
+in the same cycle after the offer whatever the offset. The sources that poison the next job cannot
+reach ``c_poison_header``, since the headers of that time belong to the
+storing job, which is not poisoned.
+
+The poison tests use INT8 inputs only and inject one error per point. No
+point places the error on a completion record, a descriptor, scale or vector
+read, or next to a reset, and offsets outside −14 to +10 cycles are not run.
+
+Write order on the bus
+----------------------
+
+The write-order monitor of the testbench (``order_monitor.svh``) watches both
+ports in every top-level test. It follows the completion ring through the
+register writes that were answered OKAY, pairs every W burst with its AW, and
+takes an AW into the ring as a completion record. It checks the rules of the
+interface specification's sections on ordering, completions and errors that
+can be seen without knowing which job a burst belongs to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Check at the ports
+   * - A record follows every data write response of its job, and the next
+       job's C writes wait for the record's response
+     - No record is issued while a C burst waits for its response, and no C
+       address is issued while a record waits for its response.
+   * - Records are written in ring order, one beat with all strobes set and
+       the valid bit
+     - Every record goes to the slot after the previous one (slot 0 after a
+       reset or a write to RING_BASE or RING_SIZE), in one beat with every
+       strobe and bit 31 set.
+   * - The halt is set once every issued read has returned, and then the
+       error record is written
+     - No read is outstanding when an error record is issued.
+   * - Later jobs write nothing after a failure, and fetching restarts only
+       after the resume
+     - No read or write address is issued after an error record until the
+       record has its response and a resume has taken effect. After a failed
+       record no write address is issued, and after a failed error record no
+       address at all, until a resume written after that response.
+
+STATUS.halted is not watched, so the monitor takes as the earliest cycle of
+the halt the cycle after the last read or write that finished before the
+error record was issued. A resume written from then on counts, even though
+the engine may not yet have been halted when it arrived. Reads are not
+checked after a failed record, because reads of the discarded jobs may still
+be issued until the halt is set. The C reads of the next job, which must also
+wait for the record's response, cannot be told from operand reads at the
+ports, so the scoreboard checks them from the burst log with the job's
+addresses.
+
 Coverage
 --------
 
@@ -440,7 +654,7 @@ the RAM wrappers needs no exclusion, and their macro branch is not compiled
 for simulation.
 
 The figures below come from one ``make coverage`` run after ``make test``,
-which merges the unit testbenches and the regression and long lists (125
+which merges the unit testbenches and the regression and long lists (132
 coverage files), on the design as it stands.
 
 .. list-table::
@@ -462,25 +676,25 @@ coverage files), on the design as it stands.
      - 378 of 378 (100%)
      - 152 of 152 (100%)
    * - Scratchpad and feeders
-     - 256 of 256 (100%)
+     - 258 of 258 (100%)
      - 89 of 89 (100%)
    * - MAC array
      - 126 of 126 (100%)
      - 41 of 41 (100%)
    * - Row accumulate units
-     - 494 of 494 (100%)
+     - 495 of 495 (100%)
      - 178 of 179 (99.4%)
    * - Epilogue
-     - 473 of 473 (100%)
-     - 257 of 257 (100%)
+     - 478 of 478 (100%)
+     - 259 of 259 (100%)
    * - Common (FIFO, RAM wrappers, top level, K panel table less its entries)
      - 29 of 29 (100%)
      - 21 of 21 (100%)
    * - Total
-     - 3,108 of 3,115 (99.8%)
-     - 1,399 of 1,404 (99.6%)
+     - 3,116 of 3,123 (99.8%)
+     - 1,401 of 1,406 (99.6%)
 
-All 238 cover points (the checkers' cover statements and the covergroup bins)
+All 241 cover points (the checkers' cover statements and the covergroup bins)
 are hit. The points not reached are the branch for a failed write of an error
 record and the default arm of the record state machine in ``bmx_host_comp``
 (lines 197 and 278), the branch in which a record waits for ``rec_ready``

@@ -121,7 +121,7 @@ write.
 | E4M3, same shape, column scale and bias, BF16 out | | 98.8% | `make test-perf` (`utilization_e4m3_vectors`) |
 | INT8, same shape, BF16 out, 200-cycle write responses | | 98.6% | `make test-perf` (`utilization_write_slow`) |
 | Line and branch coverage of `rtl/`, every unit (Kp table entries excluded) | ≥ 90% each | lowest unit: host, 97.9% of lines, 98.1% of branches; total 99.8% and 99.6% | `make coverage` |
-| Cover points (checker cover statements and covergroup bins) | every one hit | 238 of 238 | `make coverage` |
+| Cover points (checker cover statements and covergroup bins) | every one hit | 241 of 241 | `make coverage` |
 | SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS | 8 of 8 PASS in 61 s | `make formal` |
 | Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` |
 | Murphi message model | no error | 2,345 states, no error, in under a second | `make model` |
@@ -159,10 +159,11 @@ write.
   and no fence, so jobs of several tiles, rows or blocks are checked only in
   the message model and the fence only in the formal proof and the
   top-level tests.
-- No test places a poison in the cycle that a write header is accepted or
-  that a beat is on offer with WREADY low (design review rows 15 and 16),
-  and no test checks the order of C writes against the error record on the
-  bus (row 17).
+- The poison tests place a poison in the cycle of a write header handshake
+  (design review row 15) in only 3 of their 300 points, because they time the
+  error from a transfer at the ports and neither that handshake nor the
+  poison latency can be seen there. A beat waiting for a full write buffer
+  (row 16) is reached 48 times. Every point passed.
 - A job with column scale or bias holds the first drain of every block until
   the previous block has left the epilogue and the new vectors have arrived,
   because there is one vector buffer. At M = N = 512 and K = 1,024 the wait
