@@ -169,7 +169,7 @@ of the streamed write contract and the two load walkers. A test named here runs 
        held error response from −14 to +10 cycles around a C address or
        beat, with and without a full write buffer. The epilogue checker's
        cover point ``c_poison_header`` saw a poison bit rise in the cycle of
-       a header handshake of its tag in 3 of their 300 points, all of which
+       a header handshake of its tag in 6 of their 300 points, all of which
        passed. The verification page gives the counts of each test.
    * - 16
      - A drop header that counted only the beats already handed over would
@@ -181,9 +181,9 @@ of the streamed write contract and the two load walkers. A test named here runs 
        a beat on offer. A burst is open only once a beat is committed, so no
        header claims zero beats.
      - As row 15. The cover point ``c_poison_beat_held`` saw a poison bit
-       rise while a beat waited with ``wd_ready`` low 48 times, and
+       rise while a beat waited with ``wd_ready`` low 50 times, and
        ``c_drop_before_beats`` a drop header accepted ahead of some of its
-       beats 101 times, and every point passed.
+       beats 95 times, and every point passed.
    * - 17
      - The halt rule on the interface page (every issued write has its
        response) could be met while a header with buffered beats was still

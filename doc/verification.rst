@@ -524,27 +524,27 @@ seed. Every point of these runs passed.
      - 20
      - 1
      - 6
-     - 12
+     - 10
    * - ``poison_aw_read``
      - 20
+     - 2
      - 0
-     - 1
      - 6
    * - ``poison_aw_next_read``
      - 20
      - 0
-     - 0
+     - 2
      - 0
    * - ``poison_w_write``
      - 20
      - 0
-     - 10
-     - 14
+     - 8
+     - 13
    * - ``poison_w_read``
      - 20
      - 0
-     - 1
-     - 7
+     - 0
+     - 6
    * - ``poison_w_next_read``
      - 20
      - 0
@@ -552,19 +552,21 @@ seed. Every point of these runs passed.
      - 0
    * - ``poison_sweep``
      - 180
-     - 2
-     - 28
-     - 62
+     - 3
+     - 32
+     - 60
 
 The cycle of a header handshake is reached rarely. Apart from these tests,
-only ``c_input_read_error_decerr`` reached ``c_poison_header`` (once), and no
-other test of the regression reached the other two points. Before the lead
-was added, 159 points of the write response source with an AW anchor, over
-offsets of −40 to +12 and every fill, never reached ``c_poison_header``,
-because a negative offset then delayed only the grant, and the release came
-in the same cycle after the offer whatever the offset. The sources that poison the next job cannot
-reach ``c_poison_header``, since the headers of that time belong to the
-storing job, which is not poisoned.
+only ``c_input_read_error_decerr`` reached ``c_poison_header`` (once) and
+``random_errors_long`` reached ``c_drop_before_beats`` (once).
+``c_poison_beat_held`` counts any poison bit, so the sources that poison the
+next job reach it with a beat of the storing job. They cannot reach
+``c_poison_header``, since the headers of that time belong to the storing
+job, which is not poisoned. Before the lead was added, on an earlier revision
+of the design, 159 points of the write response source with an AW anchor,
+over offsets of −40 to +12 and every fill, never reached ``c_poison_header``.
+A negative offset then delayed only the grant, and the release came in the
+same cycle after the offer whatever the offset.
 
 The poison tests use INT8 inputs only and inject one error per point. No
 point places the error on a completion record, a descriptor, scale or vector
@@ -654,7 +656,7 @@ the RAM wrappers needs no exclusion, and their macro branch is not compiled
 for simulation.
 
 The figures below come from one ``make coverage`` run after ``make test``,
-which merges the unit testbenches and the regression and long lists (132
+which merges the unit testbenches and the regression and long lists (133
 coverage files), on the design as it stands.
 
 .. list-table::
@@ -664,16 +666,16 @@ coverage files), on the design as it stands.
      - Lines
      - Branches
    * - Host interface
-     - 323 of 330 (97.9%)
-     - 209 of 213 (98.1%)
+     - 322 of 329 (97.9%)
+     - 207 of 211 (98.1%)
    * - Sequencer
-     - 564 of 564 (100%)
+     - 568 of 568 (100%)
      - 226 of 226 (100%)
    * - Address generators
-     - 465 of 465 (100%)
+     - 466 of 466 (100%)
      - 226 of 226 (100%)
    * - AXI master
-     - 378 of 378 (100%)
+     - 380 of 380 (100%)
      - 152 of 152 (100%)
    * - Scratchpad and feeders
      - 258 of 258 (100%)
@@ -685,14 +687,14 @@ coverage files), on the design as it stands.
      - 495 of 495 (100%)
      - 178 of 179 (99.4%)
    * - Epilogue
-     - 478 of 478 (100%)
+     - 490 of 490 (100%)
      - 259 of 259 (100%)
    * - Common (FIFO, RAM wrappers, top level, K panel table less its entries)
      - 29 of 29 (100%)
      - 21 of 21 (100%)
    * - Total
-     - 3,116 of 3,123 (99.8%)
-     - 1,401 of 1,406 (99.6%)
+     - 3,134 of 3,141 (99.8%)
+     - 1,399 of 1,404 (99.6%)
 
 All 241 cover points (the checkers' cover statements and the covergroup bins)
 are hit. The points not reached are the branch for a failed write of an error

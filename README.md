@@ -160,10 +160,10 @@ write.
   the message model and the fence only in the formal proof and the
   top-level tests.
 - The poison tests place a poison in the cycle of a write header handshake
-  (design review row 15) in only 3 of their 300 points, because they time the
+  (design review row 15) in only 6 of their 300 points, because they time the
   error from a transfer at the ports and neither that handshake nor the
   poison latency can be seen there. A beat waiting for a full write buffer
-  (row 16) is reached 48 times. Every point passed.
+  (row 16) is reached 50 times. Every point passed.
 - A job with column scale or bias holds the first drain of every block until
   the previous block has left the epilogue and the new vectors have arrived,
   because there is one vector buffer. At M = N = 512 and K = 1,024 the wait
