@@ -62,6 +62,7 @@ module bmx_host (
     output wire                    rec_ok,
     output wire                    job_abort,
     input  wire                    seq_idle,
+    input  wire                    seq_error,
     input  wire                    axi_idle
 );
 
@@ -146,6 +147,7 @@ module bmx_host (
       .clk             (clk),
       .rst_n           (rst_n),
       .fetch_enable    (fetch_enable),
+      .seq_error       (seq_error),
       .hand_enable     (hand_enable),
       .clear           (clear),
       .clear_index     (clear_index),

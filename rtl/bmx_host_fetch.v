@@ -6,6 +6,7 @@ module bmx_host_fetch (
 
     // control
     input wire                    fetch_enable,
+    input wire                    seq_error,
     input wire                    hand_enable,
     input wire                    clear,
     input wire [`BMX_INDEX_W-1:0] clear_index,
@@ -84,6 +85,7 @@ module bmx_host_fetch (
   reg [SLOT_W-1:0] hand_ptr_reg;
   reg [INDEX_W-1:0] fetch_ptr_reg;
   reg error_hold_reg;
+  reg seq_error_reg;
   reg dq_valid_reg;
   reg [ADDR_W-1:0] dq_addr_reg;
   reg [SLOT_W-1:0] dq_slot_reg;
@@ -95,8 +97,8 @@ module bmx_host_fetch (
   wire slot_free = (slot_state_reg[alloc_ptr_reg] == SLOT_FREE);
   wire ring_pending = (fetch_ptr_reg != ring_tail);
   wire dq_open = !dq_valid_reg || dq_ready;
-  wire issue = fetch_enable && !error_hold_reg && !ring_reset && !clear && slot_free &&
-               ring_pending && dq_open;
+  wire issue = fetch_enable && !error_hold_reg && !seq_error_reg && !ring_reset && !clear &&
+               slot_free && ring_pending && dq_open;
 
   // descriptor address, carry-select on the upper base bits
   wire [INDEX_W:0] addr_low = {1'b0, ring_base[RING_MID-1:RING_LO]} + {1'b0, fetch_ptr_reg};
@@ -228,13 +230,24 @@ module bmx_host_fetch (
       if (check_done) begin
         check_ptr_reg <= check_ptr_reg + SLOT_ONE;
       end
-      // a failed check stops fetching, since every later descriptor is discarded
-      if (check_done && (check_code != `BMX_ERR_NONE)) begin
+      // a failed read or check stops fetching, since every later descriptor is discarded
+      if ((rdone_hit && rdone_resp[1]) || (check_done && (check_code != `BMX_ERR_NONE))) begin
         error_hold_reg <= 1'b1;
       end
       if (hand_fire) begin
         hand_ptr_reg <= hand_ptr_reg + SLOT_ONE;
       end
+    end
+  end
+
+  // the sequencer discards every job it is offered while it handles an error, which frees
+  // slots, so its error state stops fetching until the halt. registered to keep the port
+  // off the issue path
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_error_reg <= 1'b0;
+    end else begin
+      seq_error_reg <= seq_error;
     end
   end
 

@@ -19,6 +19,7 @@ module bmx_seq (
     input  wire                    rec_ok,
     input  wire                    job_abort,
     output wire                    seq_idle,
+    output wire                    seq_error,
 
     // job context
     output wire                   ctx_valid,
@@ -786,6 +787,7 @@ module bmx_seq (
   assign done_code = done_code_reg;
   assign done_resp = done_resp_reg;
   assign seq_idle   = running && (count_reg == {COUNT_W{1'b0}}) && !shape_busy && outputs_quiet && units_idle_reg;
+  assign seq_error = fail_valid_reg || abort_reg || !running;
 
   assign ctx_valid = ctx_valid_reg;
   assign ctx_job = ctx_job_reg;

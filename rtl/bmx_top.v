@@ -76,6 +76,7 @@ module bmx_top (
   wire                        rec_ok;
   wire                        job_abort;
   wire                        seq_idle;
+  wire                        seq_error;
 
   // job context
   wire                        ctx_valid;
@@ -295,6 +296,7 @@ module bmx_top (
       .rec_ok        (rec_ok),
       .job_abort     (job_abort),
       .seq_idle      (seq_idle),
+      .seq_error     (seq_error),
       .axi_idle      (axi_idle)
   );
 
@@ -312,6 +314,7 @@ module bmx_top (
       .rec_ok         (rec_ok),
       .job_abort      (job_abort),
       .seq_idle       (seq_idle),
+      .seq_error      (seq_error),
       .ctx_valid      (ctx_valid),
       .ctx_job        (ctx_job),
       .ctx_desc       (ctx_desc),
