@@ -52,6 +52,7 @@ module bmx_host_checker (
     input logic [     `BMX_ERR_W-1:0] halt_code,
     input logic [   `BMX_INDEX_W-1:0] ring_head,
     input logic [   `BMX_INDEX_W-1:0] ring_mask,
+    input logic [    `BMX_ADDR_W-1:6] ring_base,
     input logic [   `BMX_INDEX_W-1:0] error_index,
     input logic [`BMX_REG_DATA_W-1:0] job_count,
     input logic                       ring_reset,
@@ -75,6 +76,12 @@ module bmx_host_checker (
   logic [INDEX_W-1:0] next_hand_reg;
   logic [INDEX_W-1:0] next_record_reg;
   logic good_owed_reg;
+  logic dq_wait_reg;
+
+  // ring entries between RING_HEAD and a new descriptor request
+  localparam [INDEX_W-1:0] MAX_AHEAD = 8;
+  wire dq_new = dq_valid && !dq_wait_reg;
+  wire [INDEX_W-1:0] dq_ahead = (dq_addr[6+:INDEX_W] - ring_base[6+:INDEX_W] - ring_head) & ring_mask;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -83,7 +90,9 @@ module bmx_host_checker (
       next_hand_reg   <= '0;
       next_record_reg <= '0;
       good_owed_reg   <= 1'b0;
+      dq_wait_reg     <= 1'b0;
     end else begin
+      dq_wait_reg <= dq_valid && !dq_ready;
       desc_reads_reg <= desc_reads_reg + 3'(dq_valid && dq_ready) - 3'(rdone_desc);
       if (rec_valid && rec_ready) begin
         record_out_reg <= 1'b1;
@@ -153,6 +162,8 @@ module bmx_host_checker (
                    dq_dest_addr[0] == 1'b0 && dq_dest_addr < 12'd8);
   a_dq_four :
   assert property (@(posedge clk) disable iff (!rst_n) desc_reads_reg <= 3'd4);
+  a_dq_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_new |-> dq_ahead <= MAX_AHEAD);
   a_rdone_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rdone_desc |-> desc_reads_reg != 3'd0);
   a_no_fetch_halted :

@@ -13,6 +13,7 @@ module bmx_seq_checker (
     input logic [ `BMX_ERR_W-1:0] done_code,
     input logic [`BMX_RESP_W-1:0] done_resp,
     input logic                   seq_idle,
+    input logic                   seq_error,
     input logic                   aborting,
     input logic                   job_abort,
     input logic                   ctx_valid,
@@ -149,6 +150,11 @@ module bmx_seq_checker (
   // every one of them being taken and discarded
   a_job_discard_reporting :
   assert property (done_valid && (done_code != `BMX_ERR_NONE) |-> job_ready && !accept);
+  // the host fetches nothing new while a job can be discarded
+  a_discard_error :
+  assert property (job_valid && job_ready && !accept |-> seq_error);
+  a_error_done_error :
+  assert property (done_valid && (done_code != `BMX_ERR_NONE) |-> seq_error);
   a_ld_hold :
   assert property (ld_valid && !ld_ready |=> ld_valid && $stable(
       {ld_job, ld_kind, ld_half, ld_tm0, ld_tn0, ld_bm, ld_bn, ld_k0, ld_kv, ld_pitch, ld_base}
@@ -370,6 +376,7 @@ bind bmx_seq bmx_seq_checker u_seq_checker (
     .done_code       (done_code),
     .done_resp       (done_resp),
     .seq_idle        (seq_idle),
+    .seq_error       (seq_error),
     .aborting        (abort_reg),
     .job_abort       (job_abort),
     .ctx_valid       (ctx_valid),

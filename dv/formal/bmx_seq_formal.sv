@@ -52,6 +52,7 @@ module bmx_seq_formal (
   wire [                7:0] done_code;
   wire [                1:0] done_resp;
   wire                       seq_idle;
+  wire                       seq_error;
   wire                       ctx_valid;
   wire [          JOB_W-1:0] ctx_job;
   wire [    `BMX_DESC_W-1:0] ctx_desc;
@@ -111,6 +112,7 @@ module bmx_seq_formal (
       .rec_ok         (rec_ok),
       .job_abort      (job_abort),
       .seq_idle       (seq_idle),
+      .seq_error      (seq_error),
       .ctx_valid      (ctx_valid),
       .ctx_job        (ctx_job),
       .ctx_desc       (ctx_desc),
@@ -514,6 +516,9 @@ module bmx_seq_formal (
       // every job offered while an error done waits is taken and discarded
       a_error_done_discard :
       assert (!(done_valid && done_code != `BMX_ERR_NONE) || (job_ready && !dut.accept));
+      // the host fetches nothing new while a job can be discarded
+      a_discard_error : assert (!(job_valid && job_ready && !dut.accept) || seq_error);
+      a_error_done_error : assert (!(done_valid && done_code != `BMX_ERR_NONE) || seq_error);
     end
   end
 `else
