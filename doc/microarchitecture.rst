@@ -115,6 +115,11 @@ Host and sequencer
    * - ``seq_idle``
      - seq to host
      - No job inside the engine and every unit idle
+   * - ``seq_error``
+     - seq to host
+     - Level: an error or an abort is being handled. It rises in the cycle
+       after the error response (or ``job_abort``) and falls once the error
+       done has been taken (or the abort's flush is over).
 
 The host validates a descriptor before handing it over. A malformed
 descriptor, or one whose read failed, is never handed over. The host waits for
@@ -128,10 +133,17 @@ takes the error done, including in the cycle in which it takes it, because
 job leaves the host's prefetch slots and is fetched again after the resume,
 which restarts at RING_HEAD.
 
-Note that the host also keeps fetching while the sequencer drains, and the
-sequencer waits for ``axi_idle``, which stays low while a descriptor read is
-outstanding. The error done therefore follows the host's last fetch of the
-queued descriptors, each of which has been offered and discarded by then.
+The slots that discarded jobs leave are not filled again before the halt.
+The host issues no descriptor read while ``seq_error`` is high, which it
+takes through a register, so a read can still be issued in the cycle of the
+error response and the cycle after, before the first job is discarded. A read
+already on offer stays on offer until it is accepted, and its data is stored
+as usual, so ``axi_idle`` rises once it returns. A descriptor read error
+response and a failed check stop fetching inside the host from the next
+cycle, and a completion record write error stops it through the host's abort
+states. At most eight entries past RING_HEAD are therefore read at any time,
+and the error done waits only for reads already issued, whatever software
+writes to RING_TAIL meanwhile.
 
 Loads: sequencer to address generator
 -------------------------------------

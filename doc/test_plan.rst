@@ -238,9 +238,13 @@ Tests
        it already fetched, then resume
    * - ``error_queue_drain``
      - SLVERR on the first A read of the second of 28 jobs, with the first
-       job's record response held 400 cycles. The host fetches and offers
-       the rest of the queue while the sequencer drains, and the discarded
-       jobs run once after the resume.
+       job's record response held 400 cycles. The jobs offered while the
+       sequencer drains are discarded and run once after the resume. Up to
+       the error record, no descriptor more than eight entries past
+       RING_HEAD is read, and the error record is issued at most one read
+       latency and 100 cycles after the later of the error response and the
+       first record's response, a bound that does not depend on the length
+       of the queue.
    * - ``int8_thin``, ``mxfp4_thin``
      - M = 480 with N = 32 and the mirror shape in INT8 with K of 300 and
        520, and MXFP4 with B transposed at M = 32, N = 480, K = 256 and
@@ -720,4 +724,8 @@ specification leaves room.
   behind that record wrote all of its C, which is checked.
 * At most eight descriptors past ``RING_HEAD`` are fetched (four held
   and four running), so clearing ``CTRL.enable`` while fourteen long jobs
-  are queued in a 16-entry ring must leave some of them unfetched.
+  are queued in a 16-entry ring must leave some of them unfetched. The
+  entry at ``RING_HEAD`` itself is not counted, because a job whose record
+  is still on its way can stay at ``RING_HEAD`` while four later jobs run.
+  The host checker asserts the bound on every descriptor request
+  (``a_dq_ahead``), in every test and during error handling.

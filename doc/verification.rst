@@ -75,7 +75,9 @@ Model checking), not by a proof.
      - 84
    * - ``bmx_seq_clean`` (``bmx_seq``)
      - ``a_done_clean``: no good done for a job that has seen an error
-       response.
+       response. ``a_discard_error``, ``a_error_done_error``: a job is
+       discarded, and an error done offered, only while ``seq_error`` holds
+       the host's descriptor fetch.
      - bmc
      - 20 cycles
      - PASS
@@ -180,6 +182,8 @@ of ``dv/checkers``, which every top-level test runs under Verilator with
        (sequencer)
    * - ``a_fence``, ``a_store_gate``, ``a_flush_idle``
      - ``a_fence``, ``a_st_gate``, ``a_flush_idle`` (sequencer)
+   * - ``a_discard_error``, ``a_error_done_error``
+     - ``a_discard_error``, ``a_error_done_error`` (sequencer)
    * - bank conflicts, ``a_read_owned`` (scratchpad)
      - ``a_bank_write_read_a``, ``a_bank_write_read_b``,
        ``a_bank_read_a_read_b``, ``a_write_other_half`` (scratchpad)

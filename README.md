@@ -173,15 +173,6 @@ write.
   not been measured.
 - The descriptor prefetch holds four descriptors besides the four jobs
   inside, so up to eight entries past RING_HEAD can be read.
-- While the sequencer drains after an AXI error, it takes and discards every
-  job offered, and the host goes on fetching, so more than eight entries
-  past RING_HEAD can be read before the halt, against the interface page.
-  The drain also waits for these reads, because they hold `axi_idle` low, so
-  the halt comes only after the host has fetched the whole queue, and a
-  tail that software keeps moving delays it further. In a trace of a 28-job
-  queue whose second job failed on its first read, all 28 descriptors were
-  read before the halt. The discarded descriptors are read again after the
-  resume.
 - The first and last K step and the first drain word in the latency budget
   of doc/microarchitecture.rst come from two traces taken before the load
   side and the write side were joined. The port handshakes and the total
