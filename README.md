@@ -127,7 +127,7 @@ write.
 | Murphi message model | no error | 2,345 states, no error, in under a second | `make model` |
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 127,321 states (41,811 of them cycle states), no error, progress holds as a liveness property, in 51 s (`make model` 92 s in all) at a load average of 12 | `make model` |
 | Full-size synthesis before placement, slow corner, 2,222 ps | finishes and is timed at full size | 2,641,641 cells, 97 macros; worst setup slack −498 ps on 20 endpoints from input ports, +995 ps in the array | `make synth` |
-| Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | host +170, sequencer +180, address generators +193, AXI master +249, scratchpad +168, one row unit +589, 4 × 4 array +753 ps; epilogue and 8 row units not placed | `make place UNIT=<unit>` |
+| Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | host +162, sequencer +180, address generators +193, AXI master +249, scratchpad +168, one row unit +589, 4 × 4 array +753 ps; epilogue and 8 row units not placed | `make place UNIT=<unit>` |
 
 ## Known issues
 
