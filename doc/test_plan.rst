@@ -242,7 +242,7 @@ Tests
        sequencer drains are discarded and run once after the resume. Up to
        the error record, no descriptor more than eight entries past
        RING_HEAD is read, and the error record is issued at most one read
-       latency and 100 cycles after the later of the error response and the
+       latency and 50 cycles after the later of the error response and the
        first record's response, a bound that does not depend on the length
        of the queue.
    * - ``int8_thin``, ``mxfp4_thin``

@@ -1,6 +1,6 @@
 class test_error_queue_drain extends test_base;
   localparam int unsigned MAX_AHEAD = 8;
-  localparam int unsigned HALT_MARGIN = 100;
+  localparam int unsigned HALT_MARGIN = 50;
 
   function new(env e, string name);
     super.new(e, name);
