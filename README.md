@@ -127,22 +127,21 @@ write.
 | Murphi message model | no error | 2,345 states, no error, in under a second | `make model` |
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 127,321 states (41,811 of them cycle states), no error, progress holds as a liveness property, in 51 s (`make model` 92 s in all) at a load average of 12 | `make model` |
 | Full-size synthesis before placement, slow corner, 2,222 ps | finishes and is timed at full size | 2,641,641 cells, 97 macros; worst setup slack −498 ps on 20 endpoints from input ports, +995 ps in the array | `make synth` |
-| Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | host +162, sequencer +180, address generators +193, AXI master +249, scratchpad +168, one row unit +589, 4 × 4 array +753 ps; epilogue and 8 row units not placed | `make place UNIT=<unit>` |
+| Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | host +162, sequencer +180, address generators +193, AXI master +249, scratchpad +168, epilogue +169, one row unit +589, 8 row units +185, 4 × 4 array +753 ps | `make place UNIT=<unit>` |
 
 ## Known issues
 
-- Timing is not closed at 450 MHz. After `make place UNIT=<unit>` at the slow
-  corner, with half of the period left to logic beyond each unit port, the
-  first attempt failed on paths from input ports in the host (−389 ps),
-  address generators (−414 ps), AXI master (−322 ps) and sequencer (−318 ps),
-  while every register-to-register path met. In the second attempt the
-  sequencer (+180 ps), the AXI master (+249 ps), the scratchpad (+168 ps) and
-  the 4 × 4 array (+753 ps) meet, the address generators meet in a third run
-  (+193 ps), and the host still fails from its input ports (−354 ps) into the
-  descriptor-check multipliers and through the hand enable to `job_valid`. The
-  epilogue and the row accumulate units at reduced size have not been placed,
-  so the pipelined epilogue and drain paths have no post-placement figure. The
-  figures are in syn/README.rst.
+- Every unit meets 2,222 ps at the slow corner after `make place
+  UNIT=<unit>`, the array at 4 × 4 and the row accumulate units at eight
+  rows, but only after placement, with an ideal clock. Hold before clock tree
+  synthesis fails in the AXI master (−26 ps), the epilogue (−12 ps, scale and
+  bias RAM pins driven from `rw_data`) and the eight row units (−1 ps,
+  accumulator RAM pins driven from `collect_reg`), because the RAM macros ask
+  50 ps of hold. The flow repairs hold after clock tree synthesis, which
+  `make place` does not run. The scratchpad's global placement did not reach
+  its congestion target and 161 of its pins exceed the maximum slew after
+  detailed placement, so its routing is a risk. The figures and paths are in
+  syn/README.rst.
 - `make synth` synthesizes and times the full-size design before placement
   (2,641,641 cells and 97 macros, 20 minutes, 7.7 GiB in OpenSTA). It fails
   by up to −498 ps on 20 endpoints, all on paths from input ports of the AXI
