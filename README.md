@@ -90,15 +90,15 @@ ml-dtypes. The tests of the known-issues list (`dv/tests/cases/known.list`)
 run first and are reported without failing the target. Every testbench is
 built with coverage counters, and `make coverage` reports line and branch
 coverage of `rtl/` per unit and the cover points from what `make test` left.
-`make formal` runs the SymbiYosys proofs (doc/verification.rst). `make
+`make formal` runs the SymbiYosys proofs (Verification, Formal proofs). `make
 mutants` applies each row of `dv/tests/cases/mutants.tsv` to a copy of the
-design and runs its test (doc/mutants.rst).
+design and runs its test (Mutation testing).
 
 Outside CI, `make test-perf` runs the utilization measurements, `make model`
 runs the two Murphi models (Debian package `rumur`, which the model script
 installs), `make place UNIT=<unit>` runs one unit through the OpenROAD flow's
 placement on ASAP7, and `make synth` synthesizes the full-size design
-hierarchically (both need `FLOW_HOME`, see syn/README.rst). The tools are Verilator 5.052, slang 11, Verible, Yosys 0.69
+hierarchically (both need `FLOW_HOME`, see Physical design and timing). The tools are Verilator 5.052, slang 11, Verible, Yosys 0.69
 with eqy, SymbiYosys and abc, ccache (Debian package, which `.ci/run`
 installs) and Python 3 with NumPy and ml-dtypes. A full `.ci/run` took
 1,513 s on an 8-core machine (lint 51 s, elab 69 s, test 611 s, coverage 4 s,
@@ -141,7 +141,7 @@ write.
   `make place` does not run. The scratchpad's global placement did not reach
   its congestion target and 161 of its pins exceed the maximum slew after
   detailed placement, so its routing is a risk. The figures and paths are in
-  syn/README.rst.
+  Physical design and timing, Placement results.
 - `make synth` synthesizes and times the full-size design before placement
   (2,641,641 cells and 97 macros, 20 minutes, 7.7 GiB in OpenSTA). It fails
   by up to −498 ps on 20 endpoints, all on paths from input ports of the AXI
@@ -174,7 +174,7 @@ write.
 - The descriptor prefetch holds four descriptors besides the four jobs
   inside, so up to eight entries past RING_HEAD can be read.
 - The first and last K step and the first drain word in the latency budget
-  of doc/microarchitecture.rst come from two traces taken before the load
+  of the Microarchitecture page come from two traces taken before the load
   side and the write side were joined. The port handshakes and the total
   (863 cycles) were traced on the joined design.
 - Mutant row 14 is waived, with its reason on the mutants page: eqy cannot
