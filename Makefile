@@ -1,5 +1,5 @@
 # Balsamroot-MXU build targets: lint, elab, test, coverage, formal and mutants
-# run in CI; model, synth and place run outside it.
+# run in CI; model, synth, place, pnr and gate run outside it.
 
 SHELL := /bin/bash
 BUILD ?= build
@@ -10,7 +10,7 @@ FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
 FORMAT_FILES := $(wildcard rtl/*.v dv/checkers/*.sv)
 export TMPDIR := /tmp
 
-.PHONY: all lint format elab test test-unit test-top test-perf coverage formal mutants model synth place clean
+.PHONY: all lint format elab test test-unit test-top test-perf coverage formal mutants model synth place pnr gate clean
 
 all: lint elab test
 
@@ -75,6 +75,23 @@ UNIT ?= bmx_seq
 
 place:
 	syn/place.sh $(UNIT) $(BUILD)/pnr/$(UNIT)
+
+# routing, the routed checks and the reset check of the routed netlist, for
+# UNIT alone or for every unit in turn
+PNR_UNITS := bmx_seq bmx_row_acc bmx_array bmx_agen bmx_host bmx_racc bmx_epi bmx_axi bmx_spad
+ifneq ($(filter command line environment,$(origin UNIT)),)
+PNR_UNITS := $(UNIT)
+endif
+
+pnr:
+	BUILD=$(BUILD) syn/pnr.sh $(PNR_UNITS)
+
+# the reset check from unknown flop state on a netlist of UNIT, by default the
+# one that synthesis wrote
+GATE_NETLIST ?= $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v
+
+gate:
+	dv/gate/run_gate.sh $(UNIT) $(GATE_NETLIST) $(BUILD)/gate/$(UNIT)
 
 clean:
 	rm -rf $(BUILD)

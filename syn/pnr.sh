@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# make pnr UNIT=<unit>: the stock flow through clock tree, routing and the
+# final report for each unit named, the routed checks of syn/pnr_report.tcl and
+# the reset check of the routed netlist
+set -euo pipefail
+
+[ $# -ge 1 ] || { echo "pnr: no unit named" >&2; exit 1; }
+: "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
+for tool in yosys openroad klayout make; do
+  command -v $tool >/dev/null || { echo "pnr: $tool not found" >&2; exit 1; }
+done
+[ -f "$FLOW_HOME/Makefile" ] || { echo "pnr: no flow in $FLOW_HOME" >&2; exit 1; }
+export TMPDIR=/tmp
+build=${BUILD:-build}
+
+status=0
+for unit in "$@"; do
+  work=$(realpath -m "$build/pnr/$unit")
+  flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" UNIT="$unit"
+    WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}")
+  mkdir -p "$work"
+  report=$work/reports/asap7/$unit/base/bmx_route_checks.txt
+  rm -f "$report"
+
+  if ! /usr/bin/time -v -o "$work/pnr.time" "${flow[@]}" finish; then
+    echo "pnr: $unit: flow failed" >&2
+    status=1
+    continue
+  fi
+  "${flow[@]}" run RUN_SCRIPT="$PWD/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=bmx_route_report || true
+
+  wall=$(sed -n 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' "$work/pnr.time")
+  memory=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$work/pnr.time")
+  [ -s "$report" ] && [ -n "$wall" ] && [ -n "$memory" ] || {
+    echo "pnr: $unit: report or time missing" >&2
+    status=1
+    continue
+  }
+  echo "wall_time $wall" >>"$report"
+  echo "peak_memory_mb $((memory / 1024))" >>"$report"
+  cat "$report"
+
+  # every check must be present and met
+  awk -v unit="$unit" '
+    $1 == "instances" && $2 ~ /^[0-9]+$/ { seen["instances"] = 1 }
+    $1 == "unrouted_nets" { seen[$1] = 1; if ($2 !~ /^[0-9]+$/ || $2 != 0) bad = bad " " $0 }
+    $1 == "drc_violations" { seen[$1] = 1; if ($2 !~ /^[0-9]+$/ || $2 != 0) bad = bad " " $0 }
+    $1 == "wc_setup_wns_ps" || $1 == "bc_hold_wns_ps" {
+      seen[$1] = 1
+      if ($2 !~ /^-?[0-9]+$/ || $2 < 0) bad = bad " " $0
+    }
+    END {
+      n = split("instances unrouted_nets drc_violations wc_setup_wns_ps bc_hold_wns_ps", keys, " ")
+      for (i = 1; i <= n; i++) if (!(keys[i] in seen)) bad = bad " no " keys[i]
+      if (bad != "") { print "pnr: " unit " fails:" bad > "/dev/stderr"; exit 1 }
+      print "pnr: " unit " passes"
+    }' "$report" || status=1
+
+  dv/gate/run_gate.sh "$unit" "$work/results/asap7/$unit/base/6_final.v" "$build/gate/$unit.routed" ||
+    status=1
+done
+exit $status
