@@ -22,22 +22,23 @@ for unit in "$@"; do
   report=$work/reports/asap7/$unit/base/bmx_route_checks.txt
   rm -f "$report"
 
-  if ! /usr/bin/time -v -o "$work/pnr.time" "${flow[@]}" finish; then
+  if ! "${flow[@]}" finish; then
     echo "pnr: $unit: flow failed" >&2
     status=1
     continue
   fi
   "${flow[@]}" run RUN_SCRIPT="$PWD/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=bmx_route_report || true
 
-  wall=$(sed -n 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' "$work/pnr.time")
-  memory=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$work/pnr.time")
-  [ -s "$report" ] && [ -n "$wall" ] && [ -n "$memory" ] || {
-    echo "pnr: $unit: report or time missing" >&2
+  # wall time and peak memory summed over the flow's own stage logs, so a
+  # run that resumes from an earlier place counts every stage once
+  total=$("${flow[@]}" --no-print-directory elapsed | awk '$1 == "Total" { print $2, $3 }')
+  [ -s "$report" ] && [ -n "$total" ] || {
+    echo "pnr: $unit: report or stage times missing" >&2
     status=1
     continue
   }
-  echo "wall_time $wall" >>"$report"
-  echo "peak_memory_mb $((memory / 1024))" >>"$report"
+  echo "flow_time_s ${total% *}" >>"$report"
+  echo "peak_memory_mb ${total#* }" >>"$report"
   cat "$report"
 
   # every check must be present and met

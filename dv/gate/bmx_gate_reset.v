@@ -4,13 +4,17 @@ module bmx_gate_reset #(
     parameter WIDTH        = 1,
     parameter NAMES        = "",
     parameter RESET_CYCLES = 8,
-    parameter RUN_CYCLES   = 64
+    parameter RUN_CYCLES   = 64,
+    parameter RESET_LOW_W  = 0
 ) (
     output reg              clk,
     output reg              rst_n,
-    input  wire [WIDTH-1:0] control,
-    input  wire [WIDTH-1:0] reset_low
+    input  wire [WIDTH-1:0] control
 );
+
+  // the top RESET_LOW_W bits of control are port handshakes that the reset
+  // rule holds low
+  localparam [WIDTH-1:0] RESET_LOW = ~({WIDTH{1'b1}} >> RESET_LOW_W);
 
   integer cycle;
   integer errors;
@@ -20,13 +24,13 @@ module bmx_gate_reset #(
     forever #5 clk = !clk;
   end
 
-  // outputs that the reset rule holds low are checked from time zero, every
-  // other control output from the first clock edge in reset onwards
+  // handshakes held low in reset are checked from time zero, every control
+  // output from the first clock edge in reset onwards
   task check;
     input integer since_edge;
     begin
-      if (!rst_n && (control & reset_low) !== {WIDTH{1'b0}}) begin
-        $display("FAIL cycle %0d: held low in reset %b (%0s)", cycle, control & reset_low, NAMES);
+      if (!rst_n && (control & RESET_LOW) !== {WIDTH{1'b0}}) begin
+        $display("FAIL cycle %0d: not low in reset %b (%0s)", cycle, control & RESET_LOW, NAMES);
         errors = errors + 1;
       end
       if (since_edge && ^control === 1'bx) begin

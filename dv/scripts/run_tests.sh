@@ -15,7 +15,9 @@ elif [ -f "$root/rtl/bmx.f" ]; then
 else
   rtl=$(ls "$root"/rtl/*.v)
 fi
-checkers=$(ls "$root"/dv/checkers/*.sv 2>/dev/null || true)
+# CHECKER_FILES replaces the bound checkers, for a build with a netlist in
+# place of a unit
+checkers=${CHECKER_FILES-$(ls "$root"/dv/checkers/*.sv 2>/dev/null || true)}
 tb="$root/dv/tb"
 
 # COVERAGE=1 builds with line, branch and cover point counters, and every

@@ -1,0 +1,31 @@
+#!/usr/bin/env bash
+# one top-level test under verilator with a unit replaced by its netlist:
+# run_top.sh <unit> <netlist> <test> <seed> [build folder]
+set -euo pipefail
+
+unit=${1:?unit name}
+netlist=$(realpath "${2:?netlist}")
+test=${3:?test name}
+seed=${4:?seed}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=$(mkdir -p "${5:-$root/build/gate/$unit.top}" && cd "${5:-$root/build/gate/$unit.top}" && pwd)
+: "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
+cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+
+for file in "$netlist" "$cells/dff.v" "$cells/empty.v"; do
+  [ -s "$file" ] || { echo "top: $file missing" >&2; exit 1; }
+done
+grep -q "^module $unit(" "$netlist" || { echo "top: no module $unit in $netlist" >&2; exit 1; }
+
+# the unit's own rtl file and bound checker leave, every other unit stays rtl;
+# the flops come from the flow's dff.v and the stand-in, because the
+# platform's sequential model is a udp table
+rtl=$(sed -e "s|^rtl/|$root/rtl/|" "$root/rtl/bmx.f" | grep -v -e '^ *$' -e "/$unit\.v\$")
+combinational=$(ls "$cells"/*RVT*.v | grep -v _SEQ_)
+checkers=$(ls "$root"/dv/checkers/*.sv | grep -v -e "/${unit}_checker\.sv\$")
+[ -n "$combinational" ] || { echo "top: no stdcell models in $cells" >&2; exit 1; }
+
+echo "$test $seed" >"$build/case.list"
+RTL_FILES="$rtl $netlist $combinational $cells/dff.v $cells/empty.v $root/dv/gate/bmx_gate_flops.v" \
+  CHECKER_FILES="$checkers" VFLAGS="-Wno-MULTITOP" \
+  "$root/dv/scripts/run_tests.sh" "$build" "$build/case.list" "${JOBS:-2}"
