@@ -31,12 +31,16 @@ close $metrics
 if { ![regexp {"detailedroute__route__drc_errors": *([0-9]+)} $text -> violations] } {
   error "no router violation count in 5_2_route.json"
 }
+if { ![regexp {"detailedroute__antenna__violating__nets": *([0-9]+)} $text -> antenna_nets] } {
+  set antenna_nets unknown
+}
 
 set report [open $::env(REPORTS_DIR)/bmx_route_checks.txt w]
 puts $report "unit $::env(DESIGN_NAME) stage 6_final"
 puts $report "instances [sta::network_leaf_instance_count]"
 puts $report "unrouted_nets $unrouted"
 puts $report "drc_violations $violations"
+puts $report "antenna_violating_nets $antenna_nets"
 puts $report [format "wc_setup_wns_ps %.0f" [worst_slack_at WC max]]
 puts $report [format "wc_setup_tns_ps %.0f" [sta::total_negative_slack -scene WC -max]]
 puts $report [format "wc_hold_wns_ps %.0f" [worst_slack_at WC min]]
