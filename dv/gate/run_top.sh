@@ -12,20 +12,26 @@ build=$(mkdir -p "${5:-$root/build/gate/$unit.top}" && cd "${5:-$root/build/gate
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 
-for file in "$netlist" "$cells/dff.v" "$cells/empty.v"; do
+for file in "$netlist" "$cells/dff.v" "$cells/empty.v" "$root/dv/gate/bmx_gate_macros.v"; do
   [ -s "$file" ] || { echo "top: $file missing" >&2; exit 1; }
 done
-grep -q "^module $unit(" "$netlist" || { echo "top: no module $unit in $netlist" >&2; exit 1; }
+grep -q "^module $unit *(" "$netlist" || { echo "top: no module $unit in $netlist" >&2; exit 1; }
 
-# the unit's own rtl file and bound checker leave, every other unit stays rtl;
-# the flops come from the flow's dff.v and the stand-in, because the
-# platform's sequential model is a udp table
+# the unit's own rtl file leaves, every other unit stays rtl; the flops come
+# from the flow's dff.v and the stand-in, because the platform's sequential
+# model is a udp table
 rtl=$(sed -e "s|^rtl/|$root/rtl/|" "$root/rtl/bmx.f" | grep -v -e '^ *$' -e "/$unit\.v\$")
 combinational=$(ls "$cells"/*RVT*.v | grep -v _SEQ_)
-checkers=$(ls "$root"/dv/checkers/*.sv | grep -v -e "/${unit}_checker\.sv\$")
+
+# a checker file that binds into the unit reads its internal nets, which the
+# netlist no longer has, so the whole file leaves this build
+dropped=$(grep -l "^bind $unit " "$root"/dv/checkers/*.sv || true)
+checkers=$(ls "$root"/dv/checkers/*.sv | grep -v -x -F "$dropped")
+echo "top: checkers left out: $(echo $dropped | xargs -r -n 1 basename | tr '\n' ' ')"
 [ -n "$combinational" ] || { echo "top: no stdcell models in $cells" >&2; exit 1; }
 
 echo "$test $seed" >"$build/case.list"
-RTL_FILES="$rtl $netlist $combinational $cells/dff.v $cells/empty.v $root/dv/gate/bmx_gate_flops.v" \
+RTL_FILES="$rtl $netlist $combinational $cells/dff.v $cells/empty.v $root/dv/gate/bmx_gate_flops.v
+  $root/dv/gate/bmx_gate_macros.v" \
   CHECKER_FILES="$checkers" VFLAGS="-Wno-MULTITOP" \
   "$root/dv/scripts/run_tests.sh" "$build" "$build/case.list" "${JOBS:-2}"
