@@ -76,8 +76,8 @@ UNIT ?= bmx_seq
 place:
 	syn/place.sh $(UNIT) $(BUILD)/pnr/$(UNIT)
 
-# routing, the routed checks and the reset check of the routed netlist, for
-# UNIT alone or for every unit in turn
+# routing, the routed checks, and the reset check and one top-level test of
+# the routed netlist, for UNIT alone or for every unit in turn
 PNR_UNITS := bmx_seq bmx_row_acc bmx_array bmx_agen bmx_host bmx_racc bmx_epi bmx_axi bmx_spad
 ifneq ($(filter command line environment,$(origin UNIT)),)
 PNR_UNITS := $(UNIT)

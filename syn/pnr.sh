@@ -1,29 +1,35 @@
 #!/usr/bin/env bash
 # make pnr UNIT=<unit>: the stock flow through clock tree, routing and the
-# final report for each unit named, the routed checks of syn/pnr_report.tcl and
-# the reset check of the routed netlist
+# final report for each unit named, the routed checks of syn/pnr_report.tcl,
+# the reset check of the routed netlist and one top-level test with it
 set -euo pipefail
 
 [ $# -ge 1 ] || { echo "pnr: no unit named" >&2; exit 1; }
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
-for tool in yosys openroad klayout make; do
+for tool in yosys openroad klayout make iverilog verilator; do
   command -v $tool >/dev/null || { echo "pnr: $tool not found" >&2; exit 1; }
 done
 [ -f "$FLOW_HOME/Makefile" ] || { echo "pnr: no flow in $FLOW_HOME" >&2; exit 1; }
 export TMPDIR=/tmp
 build=${BUILD:-build}
+top_test=${PNR_TOP_TEST:-int8_32 1}
 
 status=0
 for unit in "$@"; do
   work=$(realpath -m "$build/pnr/$unit")
   flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" UNIT="$unit"
     WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}")
+  logs=$work/logs/asap7/$unit/base
   mkdir -p "$work"
   report=$work/reports/asap7/$unit/base/bmx_route_checks.txt
   rm -f "$report"
 
+  # a failed stage still shows its time, memory and last log lines
   if ! "${flow[@]}" finish; then
-    echo "pnr: $unit: flow failed" >&2
+    "${flow[@]}" --no-print-directory elapsed || true
+    last=$(ls -t "$logs"/*.log 2>/dev/null | head -1)
+    [ -n "$last" ] && tail -n 20 "$last"
+    echo "pnr: $unit fails: flow stopped in ${last##*/}" >&2
     status=1
     continue
   fi
@@ -33,7 +39,7 @@ for unit in "$@"; do
   # run that resumes from an earlier place counts every stage once
   total=$("${flow[@]}" --no-print-directory elapsed | awk '$1 == "Total" { print $2, $3 }')
   [ -s "$report" ] && [ -n "$total" ] || {
-    echo "pnr: $unit: report or stage times missing" >&2
+    echo "pnr: $unit fails: report or stage times missing" >&2
     status=1
     continue
   }
@@ -41,23 +47,32 @@ for unit in "$@"; do
   echo "peak_memory_mb ${total#* }" >>"$report"
   cat "$report"
 
-  # every check must be present and met
+  # every check must be present and met, setup and hold at both corners
   awk -v unit="$unit" '
     $1 == "instances" && $2 ~ /^[0-9]+$/ { seen["instances"] = 1 }
-    $1 == "unrouted_nets" { seen[$1] = 1; if ($2 !~ /^[0-9]+$/ || $2 != 0) bad = bad " " $0 }
-    $1 == "drc_violations" { seen[$1] = 1; if ($2 !~ /^[0-9]+$/ || $2 != 0) bad = bad " " $0 }
-    $1 == "wc_setup_wns_ps" || $1 == "bc_hold_wns_ps" {
+    $1 == "antenna_violating_nets" && $2 ~ /^[0-9]+$/ { seen[$1] = 1 }
+    $1 == "unrouted_nets" || $1 == "drc_violations" {
       seen[$1] = 1
-      if ($2 !~ /^-?[0-9]+$/ || $2 < 0) bad = bad " " $0
+      if ($2 !~ /^[0-9]+$/ || $2 != 0) bad = bad " " $1 " " $2
+    }
+    $1 ~ /^(wc|bc)_(setup|hold)_wns_ps$/ {
+      seen[$1] = 1
+      if ($2 !~ /^-?[0-9]+$/ || $2 < 0) bad = bad " " $1 " " $2
     }
     END {
-      n = split("instances unrouted_nets drc_violations wc_setup_wns_ps bc_hold_wns_ps", keys, " ")
+      n = split("instances unrouted_nets drc_violations antenna_violating_nets " \
+        "wc_setup_wns_ps wc_hold_wns_ps bc_setup_wns_ps bc_hold_wns_ps", keys, " ")
       for (i = 1; i <= n; i++) if (!(keys[i] in seen)) bad = bad " no " keys[i]
       if (bad != "") { print "pnr: " unit " fails:" bad > "/dev/stderr"; exit 1 }
-      print "pnr: " unit " passes"
+      print "pnr: " unit " routed checks pass"
     }' "$report" || status=1
 
-  dv/gate/run_gate.sh "$unit" "$work/results/asap7/$unit/base/6_final.v" "$build/gate/$unit.routed" ||
+  netlist=$work/results/asap7/$unit/base/6_final.v
+  dv/gate/run_gate.sh "$unit" "$netlist" "$build/gate/$unit.routed" || status=1
+  # shellcheck disable=SC2086
+  dv/gate/run_top.sh "$unit" "$netlist" $top_test "$build/gate/$unit.top" || {
+    echo "pnr: $unit fails: top-level test $top_test with the routed netlist" >&2
     status=1
+  }
 done
 exit $status

@@ -4,7 +4,8 @@ set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
 proc worst_slack_at { scene path_delay } {
-  set path_ends [find_timing_paths -path_delay $path_delay -scenes $scene -group_path_count 1]
+  set path_ends [find_timing_paths -path_delay $path_delay -scenes $scene -group_path_count 1 \
+    -sort_by_slack]
   if { [llength $path_ends] == 0 } {
     error "no constrained path at $scene"
   }
@@ -32,7 +33,7 @@ if { ![regexp {"detailedroute__route__drc_errors": *([0-9]+)} $text -> violation
   error "no router violation count in 5_2_route.json"
 }
 if { ![regexp {"detailedroute__antenna__violating__nets": *([0-9]+)} $text -> antenna_nets] } {
-  set antenna_nets unknown
+  error "no antenna count in 5_2_route.json"
 }
 
 set report [open $::env(REPORTS_DIR)/bmx_route_checks.txt w]
