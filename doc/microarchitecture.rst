@@ -40,8 +40,11 @@ may use half the clock period (1,111 ps) on the far side of every port, so the
 unit itself has the other half between a port and its own registers. A path
 from one unit to another therefore fits one period when both units meet the
 budget. A combinational path from an input port to an output port has no time
-left, and is registered in one of the two units. For hold, the minimum delay on
-every port is 0 ps.
+left, and is registered in one of the two units. Hold is split at 150 ps, about
+the clock insertion delay of a unit's registers at the fast corner. Data at an
+input port changes no earlier than 150 ps after the clock edge, and data at an
+output port must not change before 150 ps, so a path from one unit to another
+holds when both units meet the split.
 
 Jobs inside the engine carry a two-bit tag. The sequencer gives each accepted
 job the next tag in turn and reuses a tag only after that job has completed or
