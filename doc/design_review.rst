@@ -120,7 +120,8 @@ of the streamed write contract and the two load walkers. A test named here runs 
      - The array's rows and columns and the number of row units are
        parameters. Layout runs unit by unit at reduced size.
      - ``make lint`` builds the array at 4 × 4, and the array unit test runs
-       4 × 4, 8 × 8, 5 × 20 and 4 × 32. ``make pnr`` is not built.
+       4 × 4, 8 × 8, 5 × 20 and 4 × 32. ``make pnr`` routes unit by unit
+       and has routed the sequencer so far.
    * - 11
      - The 3 KiB MX scale RAM overflows for blocks 13 to 15 tiles wide (MXFP4,
        B transposed, M = 32, N = 480, K = 256 gives a 1 × 15 block with
