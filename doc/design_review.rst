@@ -121,7 +121,7 @@ of the streamed write contract and the two load walkers. A test named here runs 
        parameters. Layout runs unit by unit at reduced size.
      - ``make lint`` builds the array at 4 × 4, and the array unit test runs
        4 × 4, 8 × 8, 5 × 20 and 4 × 32. ``make pnr`` routes unit by unit
-       and has routed the sequencer so far.
+       and has routed the sequencer and one row unit so far.
    * - 11
      - The 3 KiB MX scale RAM overflows for blocks 13 to 15 tiles wide (MXFP4,
        B transposed, M = 32, N = 480, K = 256 gives a 1 × 15 block with

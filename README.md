@@ -127,7 +127,7 @@ write.
 | Murphi message model | no error | 2,886 states, no error | `make model` |
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 41,811 states, no error, no deadlock, in 487 s at a load average of 28 | `make model` |
 | Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | sequencer +180, address generators +193, AXI master +249, one row unit +589, 4 × 4 array +694, host −354 ps; scratchpad, epilogue and 8 row units not placed | `make place UNIT=<unit>` |
-| Routed unit: router violations, and worst setup and hold slack at the slow (WC) and fast (BC) corners after routing | 0 violations, every slack ≥ 0 ps | sequencer: 0 violations, setup +50 (WC) and +600 (BC), hold +32 (WC) and +5 (BC); its routed netlist passes the reset check from X and `int8_32`; other units not routed | `make pnr UNIT=<unit>` |
+| Routed unit: router violations, and worst setup and hold slack at the slow (WC) and fast (BC) corners after routing | 0 violations, every slack ≥ 0 ps | sequencer: 0 violations, setup +50 (WC) and +600 (BC), hold +32 (WC) and +5 (BC); one row unit: 0 violations, setup +377 (WC) and +752 (BC), hold −3 (WC) and +2 (BC); both routed netlists pass the reset check from X, and the sequencer's passes `int8_32` (the row unit's top-level run did not finish); other units not routed | `make pnr UNIT=<unit>` |
 
 ## Known issues
 
@@ -147,9 +147,10 @@ write.
   cells and 97 macros, 49 minutes, 1.2 GB), but OpenSTA does not read the
   joined netlist, because Yosys writes parameter overrides on the
   black-boxed MAC cell instances. The full-size design is not timed.
-- `make pnr` has routed only the sequencer, which meets every check. The
-  address generators, the AXI master and the row unit are not yet routed,
-  and the other units wait on their placement timing.
+- `make pnr` has routed the sequencer, which meets every check, and one row
+  unit, which fails on hold at the slow corner (−3 ps). The address
+  generators and the AXI master are not yet routed, and the other units wait
+  on their placement timing.
 - The sequencer, the AXI master and the drain are proved only to a bounded
   depth (20 cycles, 12 for reads and 10 for writes, and 14), because abc pdr
   did not converge on them. The AXI write proof leaves out dropped bursts
