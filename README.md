@@ -127,7 +127,7 @@ write.
 | Murphi message model | no error | 2,886 states, no error | `make model` |
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 41,811 states, no error, no deadlock, in 487 s at a load average of 28 | `make model` |
 | Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | sequencer +180, address generators +193, AXI master +249, one row unit +589, 4 × 4 array +694, host −354 ps; scratchpad, epilogue and 8 row units not placed | `make place UNIT=<unit>` |
-| Routed unit: router violations, and worst setup and hold slack at the slow (WC) and fast (BC) corners after routing | 0 violations, every slack ≥ 0 ps | sequencer: 0 violations, setup +50 (WC) and +600 (BC), hold +32 (WC) and +5 (BC); one row unit: 0 violations, setup +377 (WC) and +752 (BC), hold −3 (WC) and +2 (BC); both routed netlists pass the reset check from X, and the sequencer's passes `int8_32` (the row unit's top-level run did not finish); other units not routed | `make pnr UNIT=<unit>` |
+| Routed unit: router violations, and worst setup and hold slack at the slow (WC) and fast (BC) corners after routing | 0 violations, every slack ≥ 0 ps | sequencer: 0 violations, setup +50 (WC) and +600 (BC), hold +32 (WC) and +5 (BC); one row unit: 0 violations, setup +377 (WC) and +752 (BC), hold −3 (WC) and +2 (BC); both routed netlists pass the reset check from X and `int8_32`; other units not routed | `make pnr UNIT=<unit>` |
 
 ## Known issues
 
