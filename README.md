@@ -128,6 +128,7 @@ write.
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 127,321 states (41,811 of them cycle states), no error, progress holds as a liveness property, in 51 s (`make model` 92 s in all) at a load average of 12 | `make model` |
 | Full-size synthesis before placement, slow corner, 2,222 ps | finishes and is timed at full size | 2,641,641 cells, 97 macros; worst setup slack −498 ps on 20 endpoints from input ports, +995 ps in the array | `make synth` |
 | Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | host +162, sequencer +180, address generators +193, AXI master +249, scratchpad +168, epilogue +169, one row unit +589, 8 row units +185, 4 × 4 array +753 ps | `make place UNIT=<unit>` |
+| Routed unit: router violations, and worst setup and hold slack at the slow (WC) and fast (BC) corners after routing | 0 violations, every slack ≥ 0 ps | sequencer: 0 violations, setup +50 (WC) and +600 (BC), hold +32 (WC) and +5 (BC); one row unit: 0 violations, setup +377 (WC) and +752 (BC), hold −3 (WC) and +2 (BC); both routed netlists pass the reset check from X and `int8_32`; other units not routed | `make pnr UNIT=<unit>` |
 
 ## Known issues
 
@@ -137,10 +138,11 @@ write.
   synthesis fails in the AXI master (−26 ps), the epilogue (−12 ps, scale and
   bias RAM pins driven from `rw_data`) and the eight row units (−1 ps,
   accumulator RAM pins driven from `collect_reg`), because the RAM macros ask
-  50 ps of hold. The flow repairs hold after clock tree synthesis, which
-  `make place` does not run. The scratchpad's global placement did not reach
-  its congestion target and 161 of its pins exceed the maximum slew after
-  detailed placement, so its routing is a risk. The figures and paths are in
+  50 ps of hold. These runs used a minimum port delay of 0 ps, before the
+  150 ps hold split of the port budget. The flow repairs hold after clock
+  tree synthesis, which `make place` does not run. The scratchpad's global
+  placement did not reach its congestion target and 161 of its pins exceed
+  the maximum slew after detailed placement, so its routing is a risk. The figures and paths are in
   Physical design and timing, Placement results.
 - `make synth` synthesizes and times the full-size design before placement
   (2,641,641 cells and 97 macros, 20 minutes, 7.7 GiB in OpenSTA). It fails
@@ -148,8 +150,12 @@ write.
   master and the host through gates that also take the unbuffered reset net,
   whose slew OpenSTA passes on. These figures are not the timing result,
   which is the placed figure of each unit (Physical design and timing,
-  Full-size synthesis). `make pnr` (routing) and the gate-level test from X
-  in Icarus are not built.
+  Full-size synthesis).
+- `make pnr` has routed the sequencer, which meets every check, and one row
+  unit, which fails on hold at the slow corner (−3 ps). The host, the address
+  generators, the AXI master, the scratchpad, the epilogue, the eight row
+  units and the array have not been routed, because a routed run takes 45 to
+  77 minutes for the two smallest units on this machine.
 - The sequencer, the AXI master and the drain are proved only to a bounded
   depth (20 cycles, 12 for reads and 10 for writes, and 14), because abc pdr
   did not converge on them. The AXI write proof leaves out dropped bursts
