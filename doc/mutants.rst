@@ -125,6 +125,9 @@ Rows 3, 29 and 33 were also run again on their own
 (``scripts/mutant_run.py 3 29 33``) after the widths and constants in their
 lines were given names. Their old and new text follow the renamed line, and
 the fault is the same. All three were killed by the tests listed for them.
+Row 29 moved with its line into bmx_epi_int_round, which both epilogue
+converters now share, and was run again on its own
+(``scripts/mutant_run.py 29``).
 
 A top-level mutant test runs with two watchdogs of the testbench: a cycle
 limit of 400,000 cycles, about six times the longest test of the table
@@ -248,7 +251,7 @@ drawn from the same stratum (control, other units).
      - killed, ``int8_random``
    * - 29
      - epi
-     - FP32 rounding increment dropped (``bmx_epi_convert.v``)
+     - FP32 rounding increment dropped (``bmx_epi_int_round.v``)
      - killed, ``int8_large_sums``
    * - 30
      - agen

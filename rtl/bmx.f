@@ -12,6 +12,7 @@ rtl/bmx_axi_wr.v
 rtl/bmx_epi.v
 rtl/bmx_epi_burst.v
 rtl/bmx_epi_c_convert.v
+rtl/bmx_epi_int_round.v
 rtl/bmx_epi_convert.v
 rtl/bmx_epi_fp_mul.v
 rtl/bmx_fifo.v

@@ -11,10 +11,8 @@ module bmx_epi_c_convert (
 );
 
   localparam W = `BMX_ACC_W;
-  localparam EXP_W = 8;
-  localparam FRAC_W = 23;
-  localparam SIG_W = FRAC_W + 1;
-  localparam ROUND_W = W - SIG_W;
+  localparam EXP_W = `BMX_FP32_EXP_W;
+  localparam FRAC_W = `BMX_FP32_FRAC_W;
   localparam LEAD_W = $clog2(W);
   localparam BYTE_W = 8;
   localparam HALF_W = 2 * BYTE_W;
@@ -103,14 +101,16 @@ module bmx_epi_c_convert (
   end
 
   // stage 3: round to fp32
-  reg [W-1:0] s3_value_reg;
+  reg  [W-1:0] s3_value_reg;
 
-  wire s2_round = s2_value_reg[ROUND_W-1] &&
-      ((|s2_value_reg[ROUND_W-2:0]) || s2_value_reg[ROUND_W]);
-  wire [SIG_W:0] s2_mant = {1'b0, s2_value_reg[W-1:ROUND_W]} + {{SIG_W{1'b0}}, s2_round};
-  wire [EXP_W-1:0] s2_exp = s2_exp_reg + {{(EXP_W - 1) {1'b0}}, s2_mant[SIG_W]};
-  wire [FRAC_W-1:0] s2_frac = s2_mant[SIG_W] ? s2_mant[SIG_W-1:1] : s2_mant[FRAC_W-1:0];
-  wire [W-1:0] s2_from_int = (s2_exp_reg == EXP_ZERO) ? {W{1'b0}} : {s2_sign_reg, s2_exp, s2_frac};
+  wire [W-1:0] s2_from_int;
+
+  bmx_epi_int_round u_round (
+      .value   (s2_value_reg),
+      .exponent(s2_exp_reg),
+      .sign    (s2_sign_reg),
+      .number  (s2_from_int)
+  );
 
   always @(posedge clk) begin
     s3_value_reg <= s2_int_to_fp_reg ? s2_from_int : s2_value_reg;

@@ -24,8 +24,8 @@ module bmx_epi_convert (
   localparam W = `BMX_ACC_W;
   localparam FMT_W = `BMX_OUT_FMT_W;
   localparam STEPS_W = 3;
-  localparam EXP_W = 8;
-  localparam FRAC_W = 23;
+  localparam EXP_W = `BMX_FP32_EXP_W;
+  localparam FRAC_W = `BMX_FP32_FRAC_W;
   localparam SIG_W = FRAC_W + 1;
   localparam ROUND_W = W - SIG_W;
   localparam LEAD_W = $clog2(W);
@@ -120,12 +120,14 @@ module bmx_epi_convert (
   reg [STEPS_W-1:0] s3_steps_reg;
   reg s3_skip_reg;
 
-  wire s2_round = s2_value_reg[ROUND_W-1] &&
-      ((|s2_value_reg[ROUND_W-2:0]) || s2_value_reg[ROUND_W]);
-  wire [SIG_W:0] s2_mant = {1'b0, s2_value_reg[W-1:ROUND_W]} + {{SIG_W{1'b0}}, s2_round};
-  wire [EXP_W-1:0] s2_exp = s2_exp_reg + {{(EXP_W - 1) {1'b0}}, s2_mant[SIG_W]};
-  wire [FRAC_W-1:0] s2_frac = s2_mant[SIG_W] ? s2_mant[SIG_W-1:1] : s2_mant[FRAC_W-1:0];
-  wire [W-1:0] s2_from_int = (s2_exp_reg == EXP_ZERO) ? {W{1'b0}} : {s2_sign_reg, s2_exp, s2_frac};
+  wire [W-1:0] s2_from_int;
+
+  bmx_epi_int_round u_round (
+      .value   (s2_value_reg),
+      .exponent(s2_exp_reg),
+      .sign    (s2_sign_reg),
+      .number  (s2_from_int)
+  );
   wire [W-1:0] s2_number = s2_int_to_fp_reg ? s2_from_int : s2_value_reg;
   wire s2_nan = s2_fp_reg && (s2_number[W-2-:EXP_W] == EXP_ONES) &&
       (s2_number[FRAC_W-1:0] != {FRAC_W{1'b0}});

@@ -241,6 +241,10 @@
 `define BMX_KIND_B_BIT 0
 `define BMX_KIND_SCALE_BIT 1
 
+// fp32 fields
+`define BMX_FP32_EXP_W 8
+`define BMX_FP32_FRAC_W 23
+
 // scale and nan constants
 `define BMX_E8M0_ONE 8'd127
 `define BMX_E8M0_NAN 8'hFF

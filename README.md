@@ -183,9 +183,5 @@ write.
   of the Microarchitecture page come from two traces taken before the load
   side and the write side were joined. The port handshakes and the total
   (863 cycles) were traced on the joined design.
-- The rounding of an integer to FP32 (five lines) stands in both the
-  epilogue's lane converter and its C input converter. It is not folded into
-  one module yet, because mutant row 29 sits on that line of the lane
-  converter and a fold would remove the row and call for a new draw.
 - Mutant row 14 is waived, with its reason on the mutants page: eqy cannot
   show that the changed count is never used while every job is poisoned.
