@@ -670,8 +670,8 @@ coverage files), on the design as it stands.
      - Lines
      - Branches
    * - Host interface
-     - 322 of 329 (97.9%)
-     - 207 of 211 (98.1%)
+     - 327 of 334 (97.9%)
+     - 209 of 213 (98.1%)
    * - Sequencer
      - 568 of 568 (100%)
      - 226 of 226 (100%)
@@ -691,19 +691,19 @@ coverage files), on the design as it stands.
      - 495 of 495 (100%)
      - 178 of 179 (99.4%)
    * - Epilogue
-     - 490 of 490 (100%)
-     - 259 of 259 (100%)
+     - 488 of 488 (100%)
+     - 255 of 255 (100%)
    * - Common (FIFO, RAM wrappers, top level, K panel table less its entries)
      - 29 of 29 (100%)
      - 21 of 21 (100%)
    * - Total
-     - 3,134 of 3,141 (99.8%)
-     - 1,399 of 1,404 (99.6%)
+     - 3,137 of 3,144 (99.8%)
+     - 1,397 of 1,402 (99.6%)
 
 All 241 cover points (the checkers' cover statements and the covergroup bins)
 are hit. The points not reached are the branch for a failed write of an error
 record and the default arm of the record state machine in ``bmx_host_comp``
 (lines 197 and 278), the branch in which a record waits for ``rec_ready``
 (line 269), one branch of the register write hold in ``bmx_host_regs`` (line
-200), and one arm of the row select of ``bmx_racc_drain`` (line 304), which
+200), and one arm of the row select of ``bmx_racc_drain`` (line 305), which
 depends on a parameter.
