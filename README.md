@@ -101,8 +101,8 @@ placement on ASAP7, and `make synth` synthesizes the full-size design
 hierarchically (both need `FLOW_HOME`, see Physical design and timing). The tools are Verilator 5.052, slang 11, Verible, Yosys 0.69
 with eqy, SymbiYosys and abc, ccache (Debian package, which `.ci/run`
 installs) and Python 3 with NumPy and ml-dtypes. A full `.ci/run` took
-1,513 s on an 8-core machine (lint 51 s, elab 69 s, test 611 s, coverage 4 s,
-formal 52 s, mutants 726 s).
+1,856 s on an 8-core machine (lint 56 s, elab 60 s, test 1,050 s, coverage
+7 s, formal 53 s, mutants 630 s).
 
 ## Measured results
 
