@@ -32,6 +32,10 @@ export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_LIB)/lib/NLDM/$(m).lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# hold is repaired to 20 ps after clock tree synthesis and global routing,
+# because detailed routing moved one row unit path by 5 ps and left it at -3 ps
+export HOLD_SLACK_MARGIN = 20
+
 # floorplan
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1

@@ -51,7 +51,7 @@ for unit in "$@"; do
   awk -v unit="$unit" '
     $1 == "instances" && $2 ~ /^[0-9]+$/ { seen["instances"] = 1 }
     $1 == "antenna_violating_nets" && $2 ~ /^[0-9]+$/ { seen[$1] = 1 }
-    $1 == "unrouted_nets" || $1 == "drc_violations" {
+    $1 ~ /^(unrouted_nets|drc_violations|max_(slew|capacitance|fanout)_violations)$/ {
       seen[$1] = 1
       if ($2 !~ /^[0-9]+$/ || $2 != 0) bad = bad " " $1 " " $2
     }
@@ -61,6 +61,7 @@ for unit in "$@"; do
     }
     END {
       n = split("instances unrouted_nets drc_violations antenna_violating_nets " \
+        "max_slew_violations max_capacitance_violations max_fanout_violations " \
         "wc_setup_wns_ps wc_hold_wns_ps bc_setup_wns_ps bc_hold_wns_ps", keys, " ")
       for (i = 1; i <= n; i++) if (!(keys[i] in seen)) bad = bad " no " keys[i]
       if (bad != "") { print "pnr: " unit " fails:" bad > "/dev/stderr"; exit 1 }
