@@ -1,6 +1,8 @@
 `include "bmx_defs.vh"
 
-module bmx_axi (
+module bmx_axi #(
+    parameter RD_BURSTS_PER_ID = `BMX_RD_BURSTS_PER_ID
+) (
     input wire clk,
     input wire rst_n,
 
@@ -128,7 +130,9 @@ module bmx_axi (
   wire                            data_idle;
   wire                            write_idle;
 
-  bmx_axi_rd_issue u_rd_issue (
+  bmx_axi_rd_issue #(
+      .RD_BURSTS_PER_ID(RD_BURSTS_PER_ID)
+  ) u_rd_issue (
       .clk          (clk),
       .rst_n        (rst_n),
       .rq_valid     (rq_valid),
@@ -169,7 +173,9 @@ module bmx_axi (
       .issue_idle   (issue_idle)
   );
 
-  bmx_axi_rd_data u_rd_data (
+  bmx_axi_rd_data #(
+      .RD_BURSTS_PER_ID(RD_BURSTS_PER_ID)
+  ) u_rd_data (
       .clk          (clk),
       .rst_n        (rst_n),
       .m_axi_rid    (m_axi_rid),

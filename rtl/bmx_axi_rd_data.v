@@ -1,6 +1,8 @@
 `include "bmx_defs.vh"
 
-module bmx_axi_rd_data (
+module bmx_axi_rd_data #(
+    parameter RD_BURSTS_PER_ID = `BMX_RD_BURSTS_PER_ID
+) (
     input wire clk,
     input wire rst_n,
 
@@ -62,7 +64,7 @@ module bmx_axi_rd_data (
   localparam CURSOR_W = DEST_ADDR_W + WORD_W + PITCH_W;
   localparam BYTE_W = 8;
   localparam INDEX_W = 32;
-  localparam CTX_PTR_W = $clog2(`BMX_RD_BURSTS_PER_ID);
+  localparam CTX_PTR_W = $clog2(RD_BURSTS_PER_ID);
   localparam [CTX_PTR_W:0] CTX_ONE = 1;
 
   // context fields
@@ -327,7 +329,7 @@ module bmx_axi_rd_data (
 
       bmx_fifo #(
           .WIDTH(C_W),
-          .DEPTH(`BMX_RD_BURSTS_PER_ID),
+          .DEPTH(RD_BURSTS_PER_ID),
           .PTR_W(CTX_PTR_W)
       ) u_ctx (
           .clk    (clk),

@@ -1,6 +1,8 @@
 `include "bmx_defs.vh"
 
-module bmx_axi_rd_issue (
+module bmx_axi_rd_issue #(
+    parameter RD_BURSTS_PER_ID = `BMX_RD_BURSTS_PER_ID
+) (
     input wire clk,
     input wire rst_n,
 
@@ -65,7 +67,7 @@ module bmx_axi_rd_issue (
   localparam BYTES_W = `BMX_BYTES_W;
   localparam BEATS_W = `BMX_REQ_BEATS_W;
   localparam LEN_W = `BMX_BURST_LEN_W + 1;
-  localparam BURSTS_PER_ID = `BMX_RD_BURSTS_PER_ID;
+  localparam BURSTS_PER_ID = RD_BURSTS_PER_ID;
   localparam COUNT_W = $clog2(BURSTS_PER_ID + 1);
   localparam PITCH_W = `BMX_PITCH_W;
   localparam BANK_W = `BMX_HALF_BANK_W;

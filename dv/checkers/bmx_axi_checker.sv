@@ -1,6 +1,8 @@
 `include "bmx_defs.vh"
 
-module bmx_axi_checker (
+module bmx_axi_checker #(
+    parameter int RD_BURSTS_PER_ID = `BMX_RD_BURSTS_PER_ID
+) (
     input logic clk,
     input logic rst_n,
 
@@ -224,11 +226,11 @@ module bmx_axi_checker (
 
   a_read_id_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid |-> read_out[m_axi_arid] < `BMX_RD_BURSTS_PER_ID);
+      m_axi_arvalid |-> read_out[m_axi_arid] < RD_BURSTS_PER_ID);
 
   a_read_total_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_total <= `BMX_RD_IDS * `BMX_RD_BURSTS_PER_ID);
+      read_total <= `BMX_RD_IDS * RD_BURSTS_PER_ID);
 
   // write bursts outstanding, and beats per burst against the address in order
   always @(posedge clk) begin
@@ -335,7 +337,7 @@ module bmx_axi_checker (
         u_rd_data.g_id[g].u_ctx.m_ready |-> u_rd_data.g_id[g].u_ctx.m_valid);
     a_count_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        u_rd_issue.g_slot[g].count_reg <= `BMX_RD_BURSTS_PER_ID);
+        u_rd_issue.g_slot[g].count_reg <= RD_BURSTS_PER_ID);
     c_trunc_spent :
     cover property (@(posedge clk) disable iff (!rst_n) u_rd_data.g_id[g].trunc_spent);
   end
@@ -430,7 +432,7 @@ module bmx_axi_checker (
   cover property (@(posedge clk) disable iff (!rst_n)
       ar_fire && {1'b0, m_axi_araddr[11:5]} + m_axi_arlen == 9'd127 && m_axi_arlen != 8'd15);
   c_id_full :
-  cover property (@(posedge clk) disable iff (!rst_n) read_out[0] == `BMX_RD_BURSTS_PER_ID);
+  cover property (@(posedge clk) disable iff (!rst_n) read_out[0] == RD_BURSTS_PER_ID);
   c_write_full :
   cover property (@(posedge clk) disable iff (!rst_n) write_out == `BMX_WR_BURSTS);
   c_record_ahead :
@@ -443,4 +445,4 @@ module bmx_axi_checker (
 
 endmodule
 
-bind bmx_axi bmx_axi_checker u_checker (.*);
+bind bmx_axi bmx_axi_checker #(.RD_BURSTS_PER_ID(RD_BURSTS_PER_ID)) u_checker (.*);
