@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
 # usage: run_tests.sh [build dir] [case list] [build jobs]   (PARALLEL=N runs N tests at once)
+# BENCH=att runs the attention engine's testbench, BENCH=att-model its model
+# alone without the engine
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -7,18 +9,43 @@ build=$(mkdir -p "${1:-$root/build/tests}" && cd "${1:-$root/build/tests}" && pw
 cases=${2:-$root/dv/tests/cases/regress.list}
 jobs=${3:-2}
 
+bench=${BENCH:-matrix}
+case $bench in
+  att | att-model)
+    list=bmx_att.f tb="$root/dv/att" pkg=bmx_att_tb_pkg.sv top=tb_att_top check=check_att_float64.py
+    ;;
+  *)
+    list=bmx.f tb="$root/dv/tb" pkg=bmx_tb_pkg.sv top=tb_top check=check_float64.py
+    ;;
+esac
+common="$root/dv/tb"
+
 # design files: an explicit list, the shipped .f list, or every unit
-if [ -n "${RTL_FILES:-}" ]; then
+if [ "$bench" = att-model ]; then
+  rtl=
+elif [ -n "${RTL_FILES:-}" ]; then
   rtl=$RTL_FILES
-elif [ -f "$root/rtl/bmx.f" ]; then
-  rtl=$(sed -e 's/#.*//' -e "s|^rtl/|$root/rtl/|" "$root/rtl/bmx.f" | grep -v -e '^ *$' -e '^+incdir' -e '^-I')
+elif [ -f "$root/rtl/$list" ]; then
+  rtl=$(sed -e 's/#.*//' -e "s|^rtl/|$root/rtl/|" "$root/rtl/$list" | grep -v -e '^ *$' -e '^+incdir' -e '^-I')
 else
   rtl=$(ls "$root"/rtl/*.v)
 fi
 # CHECKER_FILES replaces the bound checkers, for a build with a netlist in
 # place of a unit
 checkers=${CHECKER_FILES-$(ls "$root"/dv/checkers/*.sv 2>/dev/null || true)}
-tb="$root/dv/tb"
+# the attention bench takes only the checkers whose bound module it builds
+if [ "$bench" != matrix ]; then
+  kept=
+  for checker in $checkers; do
+    target=$(sed -n 's/^bind \([A-Za-z0-9_]*\) .*/\1/p' "$checker" | head -n 1)
+    if echo "$rtl" | grep -q "/$target\.v\$"; then
+      kept="$kept $checker"
+    fi
+  done
+  checkers=$kept
+fi
+model_only=
+[ "$bench" = att-model ] && model_only=-DATT_MODEL_ONLY
 
 # COVERAGE=1 builds with line, branch and cover point counters, and every
 # test leaves its counts in its own folder
@@ -31,12 +58,12 @@ opt=${OPT_FLAGS:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1}
 # REUSE=1 runs an existing build, MISSING=1 skips the tests that passed with it
 # already; KNOWN=1 runs the known-issues list, whose failures are reported but
 # do not fail the run; VFLAGS adds Verilator options
-if [ -n "${REUSE:-}" ] && [ -x "$build/obj/Vtb_top" ]; then
+if [ -n "${REUSE:-}" ] && [ -x "$build/obj/V$top" ]; then
   :
-elif ! verilator --binary --timing --assert -j "$jobs" --top-module tb_top $coverage -MAKEFLAGS "$opt" \
-  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style ${VFLAGS:-} \
-  -I"$root/rtl/include" -I"$tb" -Mdir "$build/obj" -o Vtb_top \
-  "$tb/bmx_tb_pkg.sv" "$tb/bmx_axi_if.sv" "$tb/bmx_axil_if.sv" $rtl $checkers "$tb/tb_top.sv" \
+elif ! verilator --binary --timing --assert -j "$jobs" --top-module $top $coverage -MAKEFLAGS "$opt" \
+  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style ${VFLAGS:-} $model_only \
+  -I"$root/rtl/include" -I"$tb" -I"$common" -Mdir "$build/obj" -o V$top \
+  "$tb/$pkg" "$common/bmx_axi_if.sv" "$common/bmx_axil_if.sv" $rtl $checkers "$tb/$top.sv" \
   >"$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
   echo "build failed"
@@ -61,12 +88,12 @@ run_one() {
   rm -rf "$run"
   mkdir -p "$run/dump"
   start=$(date +%s)
-  if timeout "${TEST_TIMEOUT:-3600}" "$build/obj/Vtb_top" +TEST="$name" +SEED="$seed" \
+  if timeout "${TEST_TIMEOUT:-3600}" "$build/obj/V$top" +TEST="$name" +SEED="$seed" \
     +DUMP="$run/dump" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     +verilator+coverage+file+"$run/coverage.dat" +CASES="$root/dv/tests/cases" $plusargs \
     >"$run/log" 2>&1 &&
     grep -q '^TEST PASSED' "$run/log" &&
-    python3 "$root/dv/scripts/check_float64.py" "$run/dump" >>"$run/log" 2>&1; then
+    python3 "$root/dv/scripts/$check" "$run/dump" >>"$run/log" 2>&1; then
     status=PASS
     touch "$run/passed"
   fi
@@ -79,7 +106,7 @@ run_one() {
 
 # PARALLEL tests at once
 export -f run_one
-export root build
+export root build top check
 grep -v -e '^ *#' -e '^ *$' "$cases" >"$build/cases.run"
 xargs -r -P "${PARALLEL:-1}" -L 1 bash -c 'run_one "$@"' run_one <"$build/cases.run"
 

@@ -24,6 +24,10 @@ class axi_memory;
   bit check_wvalid_gaps = 1;
   bit hold_awready = 0;
 
+  // read bursts in flight that the engine may hold, per ID and in all
+  int max_reads_per_id = 4;
+  int max_reads = 64;
+
   // error injection
   typedef struct {
     longint unsigned low;
@@ -476,7 +480,7 @@ class axi_memory;
     id_at_limit = 0;
     foreach (read_queue[id]) begin
       if (read_queue[id].size() > 0) ids_busy++;
-      if (read_queue[id].size() >= 4) id_at_limit = 1;
+      if (read_queue[id].size() >= max_reads_per_id) id_at_limit = 1;
     end
     coverage.port_cg.sample(reads_outstanding, ids_busy, id_at_limit, writes_outstanding,
                             vif.arvalid && !vif.arready, vif.awvalid && !vif.awready,
@@ -498,9 +502,11 @@ class axi_memory;
       burst_log_t  entry;
       check_burst("AR", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arcache,
                   vif.arprot);
-      if (read_queue[vif.arid].size() >= 4)
-        tb_error($sformatf("more than 4 reads outstanding on ID %0d", vif.arid));
-      if (reads_outstanding >= 64) tb_error("more than 64 reads outstanding");
+      if (read_queue[vif.arid].size() >= max_reads_per_id)
+        tb_error($sformatf(
+                 "more than %0d reads outstanding on ID %0d", max_reads_per_id, vif.arid));
+      if (reads_outstanding >= max_reads)
+        tb_error($sformatf("more than %0d reads outstanding", max_reads));
       entry.id = vif.arid;
       entry.addr = vif.araddr;
       entry.beats = vif.arlen + 1;

@@ -1,20 +1,7 @@
 package bmx_tb_pkg;
 
-  // register map
-  localparam bit [11:0] REG_ID = 12'h000;
-  localparam bit [11:0] REG_CTRL = 12'h004;
-  localparam bit [11:0] REG_STATUS = 12'h008;
-  localparam bit [11:0] REG_IRQ_STATUS = 12'h00C;
-  localparam bit [11:0] REG_IRQ_ENABLE = 12'h010;
-  localparam bit [11:0] REG_RING_BASE_LO = 12'h014;
-  localparam bit [11:0] REG_RING_BASE_HI = 12'h018;
-  localparam bit [11:0] REG_RING_SIZE = 12'h01C;
-  localparam bit [11:0] REG_RING_TAIL = 12'h020;
-  localparam bit [11:0] REG_RING_HEAD = 12'h024;
-  localparam bit [11:0] REG_COMP_BASE_LO = 12'h028;
-  localparam bit [11:0] REG_COMP_BASE_HI = 12'h02C;
-  localparam bit [11:0] REG_ERROR_INFO = 12'h030;
-  localparam bit [11:0] REG_JOB_COUNT = 12'h034;
+  `include "tb_common.svh"
+
   localparam bit [31:0] ID_VALUE = 32'h424D_0100;
 
   // formats
@@ -27,19 +14,6 @@ package bmx_tb_pkg;
   localparam bit [2:0] OUT_BF16 = 3'd2;
   localparam bit [2:0] OUT_E4M3 = 3'd3;
   localparam bit [2:0] OUT_INT8 = 3'd4;
-
-  int unsigned error_count;
-  longint watchdog_limit = 2_000_000;
-
-  function automatic void tb_error(string message);
-    error_count++;
-    $display("ERROR: %s", message);
-    if (error_count >= 50) $fatal(1, "TEST FAILED: too many errors");
-  endfunction
-
-  function automatic void tb_info(string message);
-    $display("%s", message);
-  endfunction
 
   `include "mem_image.svh"
   `include "job.svh"

@@ -1,0 +1,35 @@
+class att_test_select;
+  static function att_test_base create(string name, att_env e);
+    att_test_base t;
+    case (name)
+      "att_model_check": t = att_test_model_check::new(e, name);
+      "att_single_fp32_r1": t = att_test_single::new(e, name, 0, 1, 1, '{1, 15, 16, 17});
+      "att_single_fp32_r8": t = att_test_single::new(e, name, 0, 8, 1, '{1, 15, 16, 17});
+      "att_single_fp32_r16": t = att_test_single::new(e, name, 0, 8, 2, '{1, 15, 16, 17});
+      "att_single_bf16_r1": t = att_test_single::new(e, name, 1, 1, 1, '{1, 15, 16, 17});
+      "att_single_bf16_r8": t = att_test_single::new(e, name, 1, 8, 1, '{1, 15, 16, 17});
+      "att_single_bf16_r16": t = att_test_single::new(e, name, 1, 8, 2, '{1, 15, 16, 17});
+      "att_long_fp32_r1": t = att_test_single::new(e, name, 0, 1, 1, '{3001});
+      "att_long_fp32_r8": t = att_test_single::new(e, name, 0, 8, 1, '{2999});
+      "att_long_bf16_r16": t = att_test_single::new(e, name, 1, 8, 2, '{3000});
+      "att_queue": t = att_test_queue::new(e, name);
+      "att_pages": t = att_test_pages::new(e, name);
+      "att_a1": t = att_test_a1::new(e, name);
+      "att_random": t = att_test_random::new(e, name, 4, 6, 200);
+      "att_random_append": t = att_test_random::new(e, name, 4, 6, 200, 1);
+      "att_random_long": t = att_test_random::new(e, name, 12, 8, 1000, 1);
+      "att_malformed": t = att_test_malformed::new(e, name);
+      "att_reset_traffic": t = att_test_reset_traffic::new(e, name);
+      "att_reset_first_cycle": t = att_test_reset_first_cycle::new(e, name);
+      "att_decode_bf16_perf": t = att_test_perf::new(e, name, KV_BF16, 0, 8, 1, 0, 4096);
+      "att_decode_e4m3_perf": t = att_test_perf::new(e, name, KV_E4M3, 0, 8, 1, 0, 4096, 1, 0, 85);
+      "att_decode_bf16_r16_perf": begin
+        t = att_test_perf::new(e, name, KV_BF16, 0, 8, 2, 1, 4096, 1, 0, 85);
+      end
+      "att_batch_perf": t = att_test_perf::new(e, name, KV_E4M3, 0, 8, 1, 0, 512, 32, 10, 80);
+      "att_latency": t = att_test_perf::new(e, name, KV_E4M3, 1, 8, 1, 0, 64, 1, 0, 0, 1800);
+      default: t = null;
+    endcase
+    return t;
+  endfunction
+endclass
