@@ -26,6 +26,13 @@ class test_select;
         t = test_utilization::new(e, name, IN_INT8, OUT_BF16, 0, 0, 85, 0, 200);
       end
       "utilization_mxfp4": t = test_utilization::new(e, name, IN_MXFP4, OUT_BF16, 1, 10, 80);
+      // shapes without a stated target, measured only
+      "utilization_short_k": begin
+        t = test_utilization::new(e, name, IN_INT8, OUT_INT32, 0, 0, 0, 0, 50, 128, 128, 64, 64);
+      end
+      "utilization_e4m3_vectors_k256": begin
+        t = test_utilization::new(e, name, IN_E4M3, OUT_BF16, 0, 0, 0, 1, 50, 512, 512, 256);
+      end
       "error_queue_drain": t = test_error_queue_drain::new(e, name);
       "axi_read_error": t = test_axi_error::new(e, name, 0);
       "axi_write_error": t = test_axi_error::new(e, name, 1);

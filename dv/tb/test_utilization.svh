@@ -6,9 +6,15 @@ class test_utilization extends test_base;
   int target;
   bit vectors;
   int write_latency;
+  int unsigned m;
+  int unsigned n;
+  int unsigned k;
+  int unsigned count;
 
   function new(env e, string name, bit [2:0] in_format, bit [2:0] out_format, bit transpose_b,
-               int stall_percent, int target, bit vectors = 0, int write_latency = 50);
+               int stall_percent, int target, bit vectors = 0, int write_latency = 50,
+               int unsigned m = 512, int unsigned n = 512, int unsigned k = 1024,
+               int unsigned count = 1);
     super.new(e, name);
     this.in_format = in_format;
     this.out_format = out_format;
@@ -17,6 +23,10 @@ class test_utilization extends test_base;
     this.target = target;
     this.vectors = vectors;
     this.write_latency = write_latency;
+    this.m = m;
+    this.n = n;
+    this.k = k;
+    this.count = count;
   endfunction
 
   virtual function void configure();
@@ -28,24 +38,26 @@ class test_utilization extends test_base;
     watchdog_limit = 4_000_000;
   endfunction
 
-  // M = N = 512, K = 1024, from the RING_TAIL write to the last completion,
-  // optionally with column scale and bias
+  // count jobs of one shape queued at once, from the RING_TAIL write to the
+  // last completion, optionally with column scale and bias
   virtual task body();
     job jobs[$];
     job j;
     longint cycles;
     real utilization;
-    e.setup_ring(2);
-    j = e.builder.create(512, 512, 1024, in_format, out_format);
-    j.transpose_b = transpose_b;
-    j.column_scale = vectors;
-    j.bias = vectors;
-    e.builder.place(j);
-    jobs.push_back(j);
+    e.setup_ring(count < 4 ? 2 : $clog2(count + 1));
+    for (int i = 0; i < count; i++) begin
+      j = e.builder.create(m, n, k, in_format, out_format);
+      j.transpose_b = transpose_b;
+      j.column_scale = vectors;
+      j.bias = vectors;
+      e.builder.place(j);
+      jobs.push_back(j);
+    end
     e.submit(jobs);
     e.wait_done(4_000_000);
     cycles = e.irq_cycle - e.doorbell_cycle;
-    utilization = 100.0 * 512.0 * 512.0 * 1024.0 / (1024.0 * cycles);
+    utilization = 100.0 * count * real'(m) * real'(n) * real'(k) / (1024.0 * cycles);
     $display("CYCLES %0d", cycles);
     $display("UTILIZATION %0.1f", utilization);
     if (utilization < target)
