@@ -7,9 +7,10 @@ class att_test_malformed extends att_test_base;
     super.new(e, name);
   endfunction
 
-  function att_job good(bit partial = 0);
+  function att_job good(bit partial = 0, int unsigned heads = 0);
     att_job j;
-    j = e.builder.create(kv_format_e'($urandom_range(2)), 0, $urandom_range(1, 4), 1,
+    if (heads == 0) heads = $urandom_range(1, 4);
+    j = e.builder.create(kv_format_e'($urandom_range(2)), 0, heads, 1,
                          20 + $urandom_range(20), 0, 20, 1);
     j.partial = partial;
     e.builder.place(j);
@@ -26,7 +27,7 @@ class att_test_malformed extends att_test_base;
       j.append = variant == 14;
       j.causal = variant == 27;
       e.builder.place(j);
-    end else j = good(variant inside {7, 25});
+    end else j = good(variant inside {7, 25}, variant == 25 ? 8 : 0);
     rows.delete();
     for (int unsigned t = j.start; t < j.start + j.length; t++) begin
       for (int is_v = 0; is_v < 2; is_v++) begin
@@ -75,7 +76,7 @@ class att_test_malformed extends att_test_base;
         code = 8'h01;
       end
       16: begin
-        j.word_flip[3] = 32'h10;
+        j.word_flip[3] = 32'((j.lseq + 15) / 16 * 16);
         code = 8'h01;
       end
       17: begin
@@ -114,7 +115,8 @@ class att_test_malformed extends att_test_base;
         code = 8'h04;
       end
       25: begin
-        j.stats_base = ((Top - 8 * j.rows()) & ~64'd31) + 32;
+        // statistics of eight rows from the last beat below 2^48
+        j.stats_base = Top - 32;
         code = 8'h04;
       end
       26: begin
