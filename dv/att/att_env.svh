@@ -33,7 +33,7 @@ class att_env;
   // read beats on the bus, for the port figures
   longint read_beat_cycles[$];
   bit count_read_beats;
-  longint last_irq_rise;
+  longint irq_edges[$];
 
   function new(virtual bmx_axil_if sys, virtual bmx_axi_if axi);
     this.sys = sys;
@@ -60,16 +60,37 @@ class att_env;
   endtask
 
   task watch_read_port();
-    bit irq_before;
+    logic irq_before;
     irq_before = 0;
     forever begin
       @(posedge sys.clk);
       if (count_read_beats && sys.rst_n && axi.rvalid && axi.rready)
         read_beat_cycles.push_back(sys.cycle);
-      if (sys.irq && !irq_before) last_irq_rise = sys.cycle;
+      if (sys.irq !== irq_before) irq_edges.push_back(sys.cycle);
       irq_before = sys.irq;
     end
   endtask
+
+  // the first cycle from the given one on with irq high; edges alternate
+  // from low, so even entries are rises
+  function longint interrupt_from(longint cycle);
+    foreach (irq_edges[i]) begin
+      if (i % 2 == 0 && irq_edges[i] >= cycle) return irq_edges[i];
+      if (i % 2 == 0 && (i + 1 >= irq_edges.size() || irq_edges[i+1] > cycle)) return cycle;
+    end
+    return -1;
+  endfunction
+
+  // the write response of a job's completion record
+  function longint record_done(att_job j);
+    longint done;
+    done = -1;
+    foreach (memory.write_log[i])
+    if (memory.write_log[i].addr == comp_base + 32 * longint'(j.ring_index) &&
+        memory.write_log[i].accept_cycle >= j.submit_cycle)
+      done = memory.write_log[i].done_cycle;
+    return done;
+  endfunction
 
   function int unsigned read_beats_between(longint first, longint last);
     int unsigned beats;

@@ -1,6 +1,8 @@
 // the read port's busy share and the cycle count from the RING_TAIL write to
 // the last interrupt, with 200-cycle reads and 50-cycle write responses; a
-// read beat is a cycle with rvalid and rready high
+// read beat is a cycle with rvalid and rready high, and the last interrupt is
+// the first cycle with irq high from the last record's write response on,
+// because the software's W1C may have absorbed its rising edge
 class att_test_perf extends att_test_base;
   kv_format_e kv_format;
   bit out_bf16;
@@ -43,6 +45,7 @@ class att_test_perf extends att_test_base;
     att_job jobs[$];
     att_kv_cache cache;
     longint cycles;
+    longint last_irq;
     int unsigned beats;
     real busy;
     e.setup_ring(count < 4 ? 2 : $clog2(count + 1));
@@ -60,8 +63,10 @@ class att_test_perf extends att_test_base;
     e.count_read_beats = 1;
     e.submit(jobs);
     e.wait_done(8_000_000);
-    cycles = e.last_irq_rise - e.doorbell_cycle;
-    beats = e.read_beats_between(e.doorbell_cycle, e.last_irq_rise);
+    last_irq = e.interrupt_from(e.record_done(jobs[count-1]));
+    if (last_irq < 0) tb_error("no interrupt after the last record");
+    cycles = last_irq - e.doorbell_cycle;
+    beats = e.read_beats_between(e.doorbell_cycle, last_irq);
     busy = 100.0 * beats / cycles;
     $display("CYCLES %0d", cycles);
     $display("READ_BEATS %0d", beats);
