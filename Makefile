@@ -10,7 +10,7 @@ FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
 FORMAT_FILES := $(wildcard rtl/*.v dv/checkers/*.sv)
 export TMPDIR := /tmp
 
-.PHONY: all lint format elab test test-unit test-top test-perf coverage formal mutants model synth place pnr gate clean
+.PHONY: all lint format elab test test-unit test-top test-perf test-att test-att-perf test-att-model coverage formal mutants model synth place pnr gate clean
 
 all: lint elab test
 
@@ -32,7 +32,11 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-test: test-unit test-top
+# the matrix and attention regressions run side by side
+test: test-unit
+	@$(MAKE) --no-print-directory test-top & matrix=$$!; \
+	$(MAKE) --no-print-directory test-att & attention=$$!; \
+	status=0; wait $$matrix || status=1; wait $$attention || status=1; exit $$status
 
 # every testbench is built with coverage counters, so make coverage reads
 # what make test left and reruns only what is missing
@@ -47,6 +51,19 @@ test-top:
 
 test-perf:
 	REUSE=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/perf.list $(JOBS)
+
+# the attention engine's testbench, in the same way
+test-att:
+	COVERAGE=1 BENCH=att KNOWN=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/att_tb dv/tests/cases/att_known.list $(JOBS)
+	COVERAGE=1 BENCH=att REUSE=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/att_tb <(cat dv/tests/cases/att_regress.list dv/tests/cases/att_long.list) $(JOBS)
+
+test-att-perf:
+	BENCH=att REUSE=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/att_tb dv/tests/cases/att_perf.list $(JOBS)
+
+# the attention reference model against its hand-worked cases and the
+# float64 script, without the engine
+test-att-model:
+	BENCH=att-model PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/att_model dv/tests/cases/att_model.list $(JOBS)
 
 coverage:
 	ls $(BUILD)/unit/*/coverage.*.dat >/dev/null 2>&1 || COVERAGE=1 dv/scripts/run_unit.sh $(BUILD)/unit $(JOBS)
