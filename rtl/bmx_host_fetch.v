@@ -1,19 +1,23 @@
 `include "bmx_defs.vh"
 
-module bmx_host_fetch (
+module bmx_host_fetch #(
+    parameter DESC_W = `BMX_DESC_W,
+    parameter DESC_BYTES = `BMX_DESC_BYTES,
+    parameter RING_LO = 6
+) (
     input wire clk,
     input wire rst_n,
 
     // control
-    input wire                    fetch_enable,
-    input wire                    seq_error,
-    input wire                    hand_enable,
-    input wire                    clear,
-    input wire [`BMX_INDEX_W-1:0] clear_index,
-    input wire                    ring_reset,
-    input wire [ `BMX_ADDR_W-1:6] ring_base,
-    input wire [`BMX_INDEX_W-1:0] ring_mask,
-    input wire [`BMX_INDEX_W-1:0] ring_tail,
+    input wire                         fetch_enable,
+    input wire                         seq_error,
+    input wire                         hand_enable,
+    input wire                         clear,
+    input wire [     `BMX_INDEX_W-1:0] clear_index,
+    input wire                         ring_reset,
+    input wire [`BMX_ADDR_W-1:RING_LO] ring_base,
+    input wire [     `BMX_INDEX_W-1:0] ring_mask,
+    input wire [     `BMX_INDEX_W-1:0] ring_tail,
 
     // descriptor reads
     output wire                        dq_valid,
@@ -33,17 +37,17 @@ module bmx_host_fetch (
     input wire [     `BMX_RESP_W-1:0] rdone_resp,
 
     // validation
-    output wire                   check_start,
-    output wire [`BMX_DESC_W-1:0] check_desc,
-    output wire                   check_read_error,
-    input  wire                   check_idle,
-    input  wire                   check_done,
-    input  wire [ `BMX_ERR_W-1:0] check_code,
+    output wire                  check_start,
+    output wire [    DESC_W-1:0] check_desc,
+    output wire                  check_read_error,
+    input  wire                  check_idle,
+    input  wire                  check_done,
+    input  wire [`BMX_ERR_W-1:0] check_code,
 
     // hand-over in ring order
     output wire                    job_valid,
     input  wire                    job_ready,
-    output wire [ `BMX_DESC_W-1:0] job_desc,
+    output wire [      DESC_W-1:0] job_desc,
     output wire [`BMX_INDEX_W-1:0] job_index,
     output wire                    hand_error,
     output wire [  `BMX_ERR_W-1:0] hand_code,
@@ -60,10 +64,12 @@ module bmx_host_fetch (
   localparam DATA_W = `BMX_DATA_W;
   localparam INDEX_W = `BMX_INDEX_W;
   localparam DEST_ADDR_W = `BMX_DEST_ADDR_W;
-  localparam RING_LO = 6;
+  localparam BEATS = DESC_W / DATA_W;
+  localparam BEAT_W = $clog2(BEATS);
+  localparam WORD_W = SLOT_W + BEAT_W;
   localparam RING_MID = RING_LO + INDEX_W;
   localparam HIGH_W = ADDR_W - RING_MID;
-  localparam [12:0] DESC_BYTES = `BMX_DESC_BYTES;
+  localparam [`BMX_BYTES_W-1:0] REQ_BYTES = DESC_BYTES;
   localparam [INDEX_W-1:0] INDEX_ONE = {{(INDEX_W - 1) {1'b0}}, 1'b1};
   localparam [SLOT_W-1:0] SLOT_ONE = {{(SLOT_W - 1) {1'b0}}, 1'b1};
 
@@ -77,8 +83,7 @@ module bmx_host_fetch (
   reg [1:0] slot_resp_reg[0:SLOTS-1];
   reg [7:0] slot_code_reg[0:SLOTS-1];
   reg [INDEX_W-1:0] slot_index_reg[0:SLOTS-1];
-  reg [DATA_W-1:0] slot_low_reg[0:SLOTS-1];
-  reg [DATA_W-1:0] slot_high_reg[0:SLOTS-1];
+  reg [DATA_W-1:0] slot_word_reg[0:SLOTS*BEATS-1];
 
   reg [SLOT_W-1:0] alloc_ptr_reg;
   reg [SLOT_W-1:0] check_ptr_reg;
@@ -105,21 +110,34 @@ module bmx_host_fetch (
   wire [HIGH_W-1:0] addr_high = addr_low[INDEX_W] ? base_high_inc_reg : ring_base[ADDR_W-1:RING_MID];
   wire [ADDR_W-1:0] issue_addr = {addr_high, addr_low[INDEX_W-1:0], {RING_LO{1'b0}}};
 
-  // read data and completion
+  // read data and completion, word {slot, beat} of the slot store
   wire rw_hit = rw_valid && (rw_dest == `BMX_DEST_DESC) &&
-                (rw_addr[DEST_ADDR_W-1:SLOT_W+1] == {(DEST_ADDR_W - SLOT_W - 1) {1'b0}});
-  wire [SLOT_W-1:0] rw_slot = rw_addr[SLOT_W:1];
+                (rw_addr[DEST_ADDR_W-1:WORD_W] == {(DEST_ADDR_W - WORD_W) {1'b0}});
+  wire [WORD_W-1:0] rw_word = rw_addr[WORD_W-1:0];
   wire rdone_hit = rdone_valid && (rdone_dest == `BMX_DEST_DESC) &&
-                   (rdone_addr[DEST_ADDR_W-1:SLOT_W+1] == {(DEST_ADDR_W - SLOT_W - 1) {1'b0}}) &&
-                   !rdone_addr[0];
-  wire [SLOT_W-1:0] rdone_slot = rdone_addr[SLOT_W:1];
+                   (rdone_addr[DEST_ADDR_W-1:WORD_W] == {(DEST_ADDR_W - WORD_W) {1'b0}}) &&
+                   (rdone_addr[BEAT_W-1:0] == {BEAT_W{1'b0}});
+  wire [SLOT_W-1:0] rdone_slot = rdone_addr[WORD_W-1:BEAT_W];
+
+  // descriptors at the check and hand-over pointers
+  wire [DESC_W-1:0] check_words;
+  wire [DESC_W-1:0] hand_words;
+
+  genvar b;
+  generate
+    for (b = 0; b < BEATS; b = b + 1) begin : g_beat
+      localparam [BEAT_W-1:0] BEAT = b;
+      assign check_words[b*DATA_W+:DATA_W] = slot_word_reg[{check_ptr_reg, BEAT}];
+      assign hand_words[b*DATA_W+:DATA_W]  = slot_word_reg[{hand_ptr_reg, BEAT}];
+    end
+  endgenerate
 
   // validation in ring order
   // the check starts from the stored words a cycle after the read completes, so that no read
   // data port reaches the extent multipliers. clear is left out because it empties the check
   // pipeline in that cycle anyway
   assign check_start = check_idle && (slot_state_reg[check_ptr_reg] == SLOT_LOADED);
-  assign check_desc = {slot_high_reg[check_ptr_reg], slot_low_reg[check_ptr_reg]};
+  assign check_desc = check_words;
   assign check_read_error = slot_resp_reg[check_ptr_reg][1];
 
   // hand-over
@@ -132,7 +150,7 @@ module bmx_host_fetch (
   wire hand_bypass = check_done && (check_ptr_reg == hand_ptr_reg) && (check_code == `BMX_ERR_NONE);
 
   assign job_valid  = hand_enable && ((hand_checked && hand_good) || hand_bypass);
-  assign job_desc   = {slot_high_reg[hand_ptr_reg], slot_low_reg[hand_ptr_reg]};
+  assign job_desc   = hand_words;
   assign job_index  = slot_index_reg[hand_ptr_reg];
   assign hand_error = hand_checked && !hand_good;
   assign hand_code  = slot_code_reg[hand_ptr_reg];
@@ -157,8 +175,8 @@ module bmx_host_fetch (
 
   assign dq_valid = dq_valid_reg;
   assign dq_addr = dq_addr_reg;
-  assign dq_bytes = DESC_BYTES;
-  assign dq_dest_addr = {{(DEST_ADDR_W - SLOT_W - 1) {1'b0}}, dq_slot_reg, 1'b0};
+  assign dq_bytes = REQ_BYTES;
+  assign dq_dest_addr = {{(DEST_ADDR_W - WORD_W) {1'b0}}, dq_slot_reg, {BEAT_W{1'b0}}};
 
   // slot states
   always @(posedge clk) begin : slot_state_update
@@ -190,11 +208,8 @@ module bmx_host_fetch (
     if (issue) begin
       slot_index_reg[alloc_ptr_reg] <= fetch_ptr_reg;
     end
-    if (rw_hit && !rw_addr[0]) begin
-      slot_low_reg[rw_slot] <= rw_data;
-    end
-    if (rw_hit && rw_addr[0]) begin
-      slot_high_reg[rw_slot] <= rw_data;
+    if (rw_hit) begin
+      slot_word_reg[rw_word] <= rw_data;
     end
     if (rdone_hit) begin
       slot_resp_reg[rdone_slot] <= rdone_resp;

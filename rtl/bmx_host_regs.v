@@ -1,6 +1,9 @@
 `include "bmx_defs.vh"
 
-module bmx_host_regs (
+module bmx_host_regs #(
+    parameter RING_LO = 6,
+    parameter [`BMX_REG_DATA_W-1:0] ID_VALUE = `BMX_ID_VALUE
+) (
     input wire clk,
     input wire rst_n,
 
@@ -26,13 +29,13 @@ module bmx_host_regs (
     output wire irq,
 
     // configuration
-    output wire                    enable,
-    output wire                    resume,
-    output wire                    ring_reset,
-    output wire [ `BMX_ADDR_W-1:6] ring_base,
-    output wire [`BMX_INDEX_W-1:0] ring_mask,
-    output wire [`BMX_INDEX_W-1:0] ring_tail,
-    output wire [ `BMX_ADDR_W-1:5] comp_base,
+    output wire                         enable,
+    output wire                         resume,
+    output wire                         ring_reset,
+    output wire [`BMX_ADDR_W-1:RING_LO] ring_base,
+    output wire [     `BMX_INDEX_W-1:0] ring_mask,
+    output wire [     `BMX_INDEX_W-1:0] ring_tail,
+    output wire [      `BMX_ADDR_W-1:5] comp_base,
 
     // status
     input wire                       busy,
@@ -49,7 +52,6 @@ module bmx_host_regs (
   localparam ADDR_W = `BMX_REG_ADDR_W;
   localparam DATA_W = `BMX_REG_DATA_W;
   localparam INDEX_W = `BMX_INDEX_W;
-  localparam RING_LO = 6;
   localparam COMP_LO = 5;
   localparam BASE_HI_W = `BMX_ADDR_W - 32;
   localparam SIZE_W = 5;
@@ -144,7 +146,7 @@ module bmx_host_regs (
     input [ADDR_W-1:0] offset;
     begin
       case (offset)
-        `BMX_REG_ID:           register_value = `BMX_ID_VALUE;
+        `BMX_REG_ID:           register_value = ID_VALUE;
         `BMX_REG_CTRL:         register_value = ctrl_value;
         `BMX_REG_STATUS:       register_value = status_value;
         `BMX_REG_IRQ_STATUS:   register_value = irq_status_value;
