@@ -384,7 +384,7 @@ is empty, the row's state and accumulator do not change. Otherwise:
     psum  = Σ_t p[t]               (exact, below 2^21)
     l'    = psum / 2^16 if not seen, else RNE32(RNE32(l · c/2^16) + psum/2^16)
 
-and then m = m', l = l' and seen is set.
+and then m = m', l = l' and seen is set. The maximum orders −0 below +0.
 
 Values
 ~~~~~~
@@ -490,21 +490,24 @@ Ordering and memory access
      - Outcome
    * - Writes of a job (append, O, statistics) and reads or writes of any
        later job
-     - Ordered. A job's writes start only after the previous job's
-       completion record has come back without error.
+     - Ordered. A job's writes, and its append source reads, start only after
+       the previous job's completion record has its OKAY response. A record
+       that is issued but has no response yet does not open the gate.
    * - A job's append writes and its own reads of the appended positions
      - Ordered. A block that holds an appended position is read only after
        every append write of the job has its response.
    * - Append writes of a job and K or V reads of a later job
-     - Ordered. A job's K and V reads start only after every append write of
-       earlier jobs has its response.
+     - Ordered. A job's K and V reads start only after every append write
+       that earlier jobs ask for has its response, including appends not yet
+       issued.
    * - Append of job j + 1 over positions that job j reads (a rolled-back
        sequence)
      - Ordered. Job j + 1 writes only after job j's good record, so job j
        reads the old rows. If job j fails, job j + 1 writes nothing.
    * - O or statistics writes of a job and reads of a later job
      - Free, unless the later job has the fence bit, which holds all of its
-       reads until every earlier job has completed.
+       reads, append source reads included, until every earlier job's
+       completion record has its OKAY response.
    * - Two jobs that read the same pages (prefix sharing)
      - Free. Reads never change memory.
    * - O rows of one job that overlap

@@ -237,8 +237,8 @@ Walker, KV buffer, score and value units
    * - ``vrd_sig[255:0]``, ``vrd_exp[143:0]``, ``vrd_class[31:0]``
      - kv to pv
      - Three cycles after the request: 16 integers aligned to the block
-       exponent of each dimension, the 16 exponents xv[b,d] (9 bits each),
-       and the classes
+       exponent of each dimension, the 16 exponents xv[b,d] (9-bit signed
+       each), and the classes
 
 Score, softmax, value and output units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -269,7 +269,10 @@ Score, softmax, value and output units
    * - ``st_valid``, ``st_ready``, ``st_ctx``, ``st_m[511:0]``,
        ``st_l[511:0]``, ``st_seen[15:0]``, ``st_nan[15:0]``
      - softmax to out
-     - Once per job after its last block: m, l, seen and NaN of every row
+     - Once per job after its last block: m, l, seen and NaN of every row.
+       The values are the context's live row state, which stays unchanged
+       until the context is accepted again, so the output unit takes them
+       before it frees the context.
    * - ``accdone_valid``, ``accdone_ready``, ``accdone_ctx``
      - pv to out
      - The context's accumulator holds the job's final values
