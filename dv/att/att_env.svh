@@ -34,6 +34,7 @@ class att_env;
   longint read_beat_cycles[$];
   bit count_read_beats;
   longint irq_edges[$];
+  bit trace_bursts;
 
   function new(virtual bmx_axil_if sys, virtual bmx_axi_if axi);
     this.sys = sys;
@@ -48,6 +49,7 @@ class att_env;
     board = new(image, memory);
     coverage = new();
     void'($value$plusargs("DUMP=%s", dump_dir));
+    trace_bursts = $test$plusargs("TRACE_BURSTS");
   endfunction
 
   task start();
@@ -67,6 +69,11 @@ class att_env;
       if (count_read_beats && sys.rst_n && axi.rvalid && axi.rready)
         read_beat_cycles.push_back(sys.cycle);
       if (sys.irq !== irq_before) irq_edges.push_back(sys.cycle);
+      if (trace_bursts && sys.rst_n && axi.arvalid && axi.arready)
+        tb_info($sformatf("%0d: AR id %0d at %h, %0d beats", sys.cycle, axi.arid, axi.araddr,
+                          axi.arlen + 1));
+      if (trace_bursts && sys.rst_n && axi.awvalid && axi.awready)
+        tb_info($sformatf("%0d: AW at %h, %0d beats", sys.cycle, axi.awaddr, axi.awlen + 1));
       irq_before = sys.irq;
     end
   endtask
@@ -175,6 +182,16 @@ class att_env;
     if (code == 0) code = att_ref_model::check_pages(j, image);
     if (code != 0) j.expected_code = code;
     if (j.expected_code == 0) begin
+      foreach (j.append_k_rows[token])
+      tb_info($sformatf(
+              "job %0d appends token %0d from %h and %h to K row %h and V row %h",
+              j.number,
+              token,
+              j.new_row_address(0, token),
+              j.new_row_address(1, token),
+              j.append_k_rows[token],
+              j.append_v_rows[token]
+              ));
       att_ref_model::compute(j, image);
       coverage.sample(j);
       add_regions(j);

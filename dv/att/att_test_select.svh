@@ -12,6 +12,7 @@ class att_test_select;
       "att_long_fp32_r1": t = att_test_single::new(e, name, 0, 1, 1, '{3001});
       "att_long_fp32_r8": t = att_test_single::new(e, name, 0, 8, 1, '{2999});
       "att_long_bf16_r16": t = att_test_single::new(e, name, 1, 8, 2, '{3000});
+      "att_append": t = att_test_append::new(e, name);
       "att_queue": t = att_test_queue::new(e, name);
       "att_pages": t = att_test_pages::new(e, name);
       "att_a1": t = att_test_a1::new(e, name);

@@ -33,3 +33,41 @@ class att_test_single extends att_test_base;
     end
   endtask
 endclass
+
+// the new tokens' rows copied into the cache and read back by the same job,
+// at slots past the first 4 KiB of a page and across page boundaries
+class att_test_append extends att_test_base;
+  function new(att_env e, string name);
+    super.new(e, name);
+  endfunction
+
+  function att_job make(kv_format_e format, bit [1:0] d_code, bit [2:0] p_code, int unsigned heads,
+                        int unsigned tokens, int unsigned lseq, int unsigned start,
+                        int unsigned length, bit causal);
+    att_job j;
+    j = e.builder.create(format, 0, heads, tokens, lseq, start, length, d_code, p_code);
+    j.append = 1;
+    j.causal = causal;
+    e.builder.place(j);
+    tb_info(j.describe());
+    return j;
+  endfunction
+
+  virtual task body();
+    att_job jobs[$];
+    e.setup_ring(4);
+    jobs.push_back(make(KV_BF16, 1, 0, 4, 2, 34, 0, 34, 0));
+    jobs.push_back(make(KV_E5M2, 0, 3, 8, 1, 40, 0, 40, 1));
+    jobs.push_back(make(KV_BF16, 1, 0, 4, 2, 34, 0, 34, 0));
+    jobs.push_back(make(KV_E5M2, 0, 3, 8, 1, 87, 64, 23, 1));
+    jobs.push_back(make(KV_E4M3, 1, 2, 2, 4, 100, 32, 68, 1));
+    jobs.push_back(make(KV_BF16, 0, 4, 1, 3, 250, 192, 58, 0));
+    foreach (jobs[i]) begin
+      att_job one[$];
+      one.push_back(jobs[i]);
+      e.submit(one);
+      e.wait_done(200_000);
+      if (e.head != e.tail) break;
+    end
+  endtask
+endclass
