@@ -38,6 +38,7 @@ class att_test_random extends att_test_base;
       end
       e.submit(jobs);
       e.wait_done();
+      if (e.head != e.tail) break;
     end
   endtask
 endclass

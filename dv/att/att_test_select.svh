@@ -18,7 +18,7 @@ class att_test_select;
       "att_a1": t = att_test_a1::new(e, name);
       "att_random": t = att_test_random::new(e, name, 4, 6, 200);
       "att_random_append": t = att_test_random::new(e, name, 4, 6, 200, 1);
-      "att_random_long": t = att_test_random::new(e, name, 12, 8, 1000, 1);
+      "att_random_long": t = att_test_random::new(e, name, 12, 8, 1000);
       "att_registers": t = att_test_registers::new(e, name);
       "att_malformed": t = att_test_malformed::new(e, name);
       "att_reset_traffic": t = att_test_reset_traffic::new(e, name);
