@@ -20,6 +20,8 @@ lint:
 	verilator --lint-only -Wall $(INC) -f rtl/bmx_array.f -GROWS=4 -GCOLS=4 --top-module bmx_array
 	slang $(INC) -f rtl/bmx.f --top bmx_top -Wextra -Werror
 	slang $(INC) -f rtl/bmx_array.f --top bmx_array -GROWS=4 -GCOLS=4 -Wextra -Werror
+	verilator --lint-only -Wall $(INC) -f rtl/bmx_att.f --top-module bmx_att_top
+	slang $(INC) -f rtl/bmx_att.f --top bmx_att_top -Wextra -Werror
 	@test -n "$(FORMAT_FILES)" || { echo "no files to check for format"; exit 1; }
 	@status=0; for file in $(FORMAT_FILES); do \
 	  verible-verilog-format $(FORMAT_FLAGS) --verify $$file || { echo "$$file: differs from verible-verilog-format"; status=1; }; \
@@ -30,7 +32,8 @@ format:
 
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang $(INC) -f rtl/bmx.f --top bmx_top; script syn/elab.ys"
+	yosys -q -l $(BUILD)/elab/att_yosys.log -p "read_slang $(INC) -f rtl/bmx_att.f --top bmx_att_top; script syn/elab.ys"
 
 # the matrix and attention regressions run side by side
 test: test-unit

@@ -1,7 +1,6 @@
-# whole-design elaboration check: no latch, no combinational loop, no
-# undriven or multiply driven net
-read_slang -Irtl/include -f rtl/bmx.f --top bmx_top
-hierarchy -check -top bmx_top
+# elaboration check of the design that the caller has read: no latch, no
+# combinational loop, no undriven or multiply driven net
+hierarchy -check
 proc
 opt_clean
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
