@@ -285,8 +285,10 @@ row of this table gives the code.
 The extent of the Q rows is Q base + (G − 1)·Q head stride + (T − 1)·Q
 token stride + 2D, and that of O likewise with the O strides and the O row
 length. Statistics take 8R bytes and the new rows (T − 1)·new stride + D·e
-bytes. The block table entries read are those of pages floor(S / P) to
-floor((E − 1) / P), where E is Lseq with append and S + L without. No
+bytes. The block table entries read are those of pages floor(B / P) to
+floor((E − 1) / P). Without append B is S and E is S + L. With append B is
+min(S, Lseq − T) and E is Lseq, because the appended positions can lie on
+pages before the slice. No
 position arithmetic wraps.
 
 A page whose rows pass 2^48 is found only when its table entry has been read.
