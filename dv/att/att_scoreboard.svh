@@ -150,7 +150,7 @@ class att_scoreboard;
 
   // the record follows every write response of its job, the job's writes
   // follow the previous record's response, a fenced job reads nothing
-  // original it, and appended rows are read only after their write responses
+  // before it, and appended rows are read only after their write responses
   function void check_order(att_job j, longint unsigned record_addr);
     int record_entry;
     longint first_write;
@@ -175,7 +175,7 @@ class att_scoreboard;
         if (memory.write_log[i].done_cycle < 0 ||
             memory.write_log[i].done_cycle > memory.write_log[record_entry].accept_cycle)
           tb_error($sformatf(
-                   "record of job %0d issued original the write at %h had its response",
+                   "record of job %0d issued before the write at %h had its response",
                    j.number,
                    memory.write_log[i].addr
                    ));
@@ -185,7 +185,7 @@ class att_scoreboard;
     end
     if (first_write >= 0 && last_record_done >= 0 && first_write <= last_record_done)
       tb_error($sformatf(
-               "job %0d wrote at cycle %0d original the previous record's response at %0d",
+               "job %0d wrote at cycle %0d before the previous record's response at %0d",
                j.number,
                first_write,
                last_record_done
@@ -201,7 +201,7 @@ class att_scoreboard;
         foreach (reads[r])
         if (overlaps(memory.read_log[i].addr, memory.read_log[i].beats, reads[r][0], reads[r][1]))
           tb_error($sformatf(
-                   "fenced job %0d read %h original the previous job completed",
+                   "fenced job %0d read %h before the previous job completed",
                    j.number,
                    memory.read_log[i].addr
                    ));
@@ -224,7 +224,7 @@ class att_scoreboard;
             overlaps(memory.read_log[i].addr, memory.read_log[i].beats, rows[k],
                      rows[k] + j.row_bytes()))
           tb_error($sformatf(
-                   "job %0d read appended row %h at cycle %0d original its write response at %0d",
+                   "job %0d read appended row %h at cycle %0d before its write response at %0d",
                    j.number,
                    rows[k],
                    memory.read_log[i].accept_cycle,
@@ -277,7 +277,7 @@ class att_scoreboard;
     end
   endfunction
 
-  // memory contents original a run, and the bytes that differ after it
+  // memory contents before a run, and the bytes that differ after it
   function void snapshot();
     snapshot_bytes = image.bytes;
   endfunction

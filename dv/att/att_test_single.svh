@@ -53,21 +53,31 @@ class att_test_append extends att_test_base;
     return j;
   endfunction
 
+  // groups run from a reset each, so that a hang in one leaves the others
+  // to be checked
   virtual task body();
-    att_job jobs[$];
-    e.setup_ring(4);
-    jobs.push_back(make(KV_BF16, 1, 0, 4, 2, 34, 0, 34, 0));
-    jobs.push_back(make(KV_E5M2, 0, 3, 8, 1, 40, 0, 40, 1));
-    jobs.push_back(make(KV_BF16, 1, 0, 4, 2, 34, 0, 34, 0));
-    jobs.push_back(make(KV_E5M2, 0, 3, 8, 1, 87, 64, 23, 1));
-    jobs.push_back(make(KV_E4M3, 1, 2, 2, 4, 100, 32, 68, 1));
-    jobs.push_back(make(KV_BF16, 0, 4, 1, 3, 250, 192, 58, 0));
-    foreach (jobs[i]) begin
-      att_job one[$];
-      one.push_back(jobs[i]);
-      e.submit(one);
-      e.wait_done(200_000);
-      if (e.head != e.tail) break;
+    att_job groups[$][$];
+    groups.push_back('{make(KV_BF16, 1, 0, 4, 2, 34, 0, 34, 0)});
+    groups.push_back('{make(KV_BF16, 1, 0, 4, 2, 34, 0, 34, 0), make(KV_E5M2, 0, 3, 8, 1, 40, 0, 40, 1)});
+    groups.push_back('{make(KV_E5M2, 0, 3, 8, 1, 87, 64, 23, 1)});
+    groups.push_back('{make(KV_E4M3, 1, 2, 2, 4, 100, 32, 68, 1)});
+    groups.push_back('{make(KV_BF16, 0, 4, 1, 3, 250, 192, 58, 0)});
+    foreach (groups[g]) begin
+      tb_info($sformatf("group %0d", g));
+      if (g > 0) e.reset_dut();
+      e.setup_ring(3);
+      foreach (groups[g][i]) begin
+        att_job one[$];
+        one.push_back(groups[g][i]);
+        e.submit(one);
+        e.wait_done(200_000);
+        if (e.head != e.tail) break;
+      end
+      if (e.head != e.tail) begin
+        foreach (groups[g][i]) e.board.expect_job(groups[g][i], 0);
+        e.board.allow_bytes(e.comp_base, 32 * e.ring_entries);
+        e.pending.delete();
+      end
     end
   endtask
 endclass
