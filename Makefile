@@ -66,7 +66,7 @@ test-att-perf:
 # the attention reference model against its hand-worked cases and the
 # float64 script, without the engine
 test-att-model:
-	BENCH=att-model PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/att_model dv/tests/cases/att_model.list $(JOBS)
+	BENCH=att-model PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/att_tb_model dv/tests/cases/att_model.list $(JOBS)
 
 coverage:
 	ls $(BUILD)/unit/*/coverage.*.dat >/dev/null 2>&1 || COVERAGE=1 dv/scripts/run_unit.sh $(BUILD)/unit $(JOBS)
