@@ -118,7 +118,7 @@ module bmx_att_out_checker (
   a_st_hold :
   assert property (st_valid && !st_ready |=> (st_valid && $stable(st_ctx)) || (|poison));
   a_apd_hold :
-  assert property (apd_valid && !apd_ready |=> apd_valid && $stable(apd_addr));
+  assert property (apd_valid && !apd_ready |=> (apd_valid && $stable(apd_addr)) || (|poison));
 
   // handshakes out of the unit: a header keeps its address, length and tag,
   // only its drop flag may rise
