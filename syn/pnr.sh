@@ -43,6 +43,11 @@ for unit in "$@"; do
     status=1
     continue
   }
+  # the electrical checks as the flow's final report counted them
+  awk '/^max slew violation count [0-9]+$/ { print "max_slew_violations", $NF }
+    /^max cap violation count [0-9]+$/ { print "max_capacitance_violations", $NF }
+    /^max fanout violation count [0-9]+$/ { print "max_fanout_violations", $NF }' \
+    "$work/reports/asap7/$unit/base/6_finish.rpt" >>"$report" || true
   echo "flow_time_s ${total% *}" >>"$report"
   echo "peak_memory_mb ${total#* }" >>"$report"
   cat "$report"

@@ -42,9 +42,6 @@ puts $report "instances [sta::network_leaf_instance_count]"
 puts $report "unrouted_nets $unrouted"
 puts $report "drc_violations $violations"
 puts $report "antenna_violating_nets $antenna_nets"
-puts $report "max_slew_violations [sta::max_slew_violation_count]"
-puts $report "max_capacitance_violations [sta::max_capacitance_violation_count]"
-puts $report "max_fanout_violations [sta::max_fanout_violation_count]"
 puts $report [format "wc_setup_wns_ps %.0f" [worst_slack_at WC max]]
 puts $report [format "wc_setup_tns_ps %.0f" [sta::total_negative_slack -scene WC -max]]
 puts $report [format "wc_hold_wns_ps %.0f" [worst_slack_at WC min]]
