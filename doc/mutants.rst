@@ -128,6 +128,10 @@ the fault is the same. All three were killed by the tests listed for them.
 Row 29 moved with its line into bmx_epi_int_round, which both epilogue
 converters now share, and was run again on its own
 (``scripts/mutant_run.py 29``).
+Rows 13 and 14 moved with their lines into bmx_seq_jobs and bmx_seq_retire
+when the sequencer was split into submodules, with the same old and new text.
+Rows 12 to 14 were run again (``scripts/mutant_run.py 12 13 14``). Rows 12 and
+13 were killed by the tests listed for them, and row 14 stays waived.
 
 A top-level mutant test runs with two watchdogs of the testbench: a cycle
 limit of 400,000 cycles, about six times the longest test of the table
@@ -195,11 +199,11 @@ drawn from the same stratum (control, other units).
      - killed, ``int8_blocks``
    * - 13
      - seq
-     - job table head never advances (``bmx_seq.v``)
+     - job table head never advances (``bmx_seq_jobs.v``)
      - killed (watchdog), ``int8_edges``
    * - 14
      - seq
-     - good record count cleared without a flush (``bmx_seq.v``)
+     - good record count cleared without a flush (``bmx_seq_retire.v``)
      - waived (see below)
    * - 16
      - racc

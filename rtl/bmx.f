@@ -33,11 +33,13 @@ rtl/bmx_racc_lzc.v
 rtl/bmx_ram_1r1w.v
 rtl/bmx_ram_sp.v
 rtl/bmx_row_acc.v
-rtl/bmx_seq.v
+rtl/bmx_seq_shape.v
+rtl/bmx_seq_jobs.v
+rtl/bmx_seq_retire.v
+rtl/bmx_seq_load.v
 rtl/bmx_seq_cmp.v
 rtl/bmx_seq_drain.v
-rtl/bmx_seq_load.v
-rtl/bmx_seq_shape.v
+rtl/bmx_seq.v
 rtl/bmx_spad.v
 rtl/bmx_spad_feeder.v
 rtl/bmx_spad_scale.v

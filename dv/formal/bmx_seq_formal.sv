@@ -505,9 +505,9 @@ module bmx_seq_formal (
       a_done_clean : assert (!(done_valid && done_code == `BMX_ERR_NONE) || !error_now[oldest_reg]);
       // every job offered while an error done waits is taken and discarded
       a_error_done_discard :
-      assert (!(done_valid && done_code != `BMX_ERR_NONE) || (job_ready && !dut.accept));
+      assert (!(done_valid && done_code != `BMX_ERR_NONE) || (job_ready && !dut.u_jobs.accept));
       // the host fetches nothing new while a job can be discarded
-      a_discard_error : assert (!(job_valid && job_ready && !dut.accept) || seq_error);
+      a_discard_error : assert (!(job_valid && job_ready && !dut.u_jobs.accept) || seq_error);
       a_error_done_error : assert (!(done_valid && done_code != `BMX_ERR_NONE) || seq_error);
     end
   end
