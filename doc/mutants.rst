@@ -130,8 +130,10 @@ converters now share, and was run again on its own
 (``scripts/mutant_run.py 29``).
 Rows 13 and 14 moved with their lines into bmx_seq_jobs and bmx_seq_retire
 when the sequencer was split into submodules, with the same old and new text.
-Rows 12 to 14 were run again (``scripts/mutant_run.py 12 13 14``). Rows 12 and
-13 were killed by the tests listed for them, and row 14 stays waived.
+Row 31 stays in bmx_epi, on a new line number, after the same split of the
+epilogue. The rows of both units were run again
+(``scripts/mutant_run.py 12 13 14 29 31``). Rows 12, 13, 29 and 31 were killed
+by the tests listed for them, and row 14 stays waived.
 
 A top-level mutant test runs with two watchdogs of the testbench: a cycle
 limit of 400,000 cycles, about six times the longest test of the table

@@ -9,12 +9,16 @@ rtl/bmx_axi.v
 rtl/bmx_axi_rd_data.v
 rtl/bmx_axi_rd_issue.v
 rtl/bmx_axi_wr.v
-rtl/bmx_epi.v
-rtl/bmx_epi_burst.v
-rtl/bmx_epi_c_convert.v
 rtl/bmx_epi_int_round.v
-rtl/bmx_epi_convert.v
+rtl/bmx_epi_c_convert.v
 rtl/bmx_epi_fp_mul.v
+rtl/bmx_epi_convert.v
+rtl/bmx_epi_burst.v
+rtl/bmx_epi_segment.v
+rtl/bmx_epi_word.v
+rtl/bmx_epi_read.v
+rtl/bmx_epi_pack.v
+rtl/bmx_epi.v
 rtl/bmx_fifo.v
 rtl/bmx_host.v
 rtl/bmx_host_check.v

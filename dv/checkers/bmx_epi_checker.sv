@@ -161,18 +161,19 @@ bind bmx_epi bmx_epi_checker u_epi_checker (
     .wd_strb(wd_strb),
     .st_done(st_done),
     .epi_idle(epi_idle),
-    .word_use(word_use),
+    .word_use(u_word.word_use),
     .walk_take(u_burst.walk_take),
-    .order_clash    (word_enter && !wh_steps && (wh_direct ? meta_reg[DIRECT_AT-1][META_W-1] :
-        meta_reg[CONVERT_AT-1][META_W-1])),
-    .word_job_match(ctx_job_reg[wh_ctx] == wh_job),
+    .order_clash(u_pack.in_enter && !u_pack.in_steps && (u_pack.in_direct ?
+        u_pack.meta_reg[u_pack.DIRECT_AT-1][u_pack.META_W-1] :
+        u_pack.meta_reg[u_pack.CONVERT_AT-1][u_pack.META_W-1])),
+    .word_job_match(u_word.ctx_job_reg[u_word.wh_ctx] == u_word.wh_job),
     .first_en(u_burst.first_en),
     .first_present(u_burst.present_reg[u_burst.first_slot]),
     .second_en(u_burst.second_en),
     .second_present(u_burst.present_reg[u_burst.second_slot]),
     .free_beats(free_beats),
     .ring_write(ring_write),
-    .ring_write_live(ring_valid_reg[rw_addr[7:0]]),
-    .c_wait(word_valid && ctx_active_reg[wh_ctx] && !wh_c_ready),
-    .vector_count(vector_count_reg)
+    .ring_write_live(u_word.ring_valid_reg[rw_addr[7:0]]),
+    .c_wait(u_word.word_valid && u_word.ctx_active_reg[u_word.wh_ctx] && !u_word.wh_c_ready),
+    .vector_count(u_segment.vector_count_reg)
 );
