@@ -5,6 +5,7 @@ module bmx_att_out_checker (
     input logic rst_n,
 
     input logic [`BMX_ATT_CTX_W-1:0] ctx_ctx,
+    input logic [    `BMX_JOB_W-1:0] ctx_job,
     input logic                      ctx_valid,
     input logic [     `BMX_JOBS-1:0] poison,
     input logic                      flush,
@@ -20,6 +21,8 @@ module bmx_att_out_checker (
     input logic                       apd_valid,
     input logic                       apd_ready,
     input logic [    `BMX_ADDR_W-1:0] apd_addr,
+    input logic [     `BMX_JOB_W-1:0] open_tag,
+    input logic [                4:0] open_tokens,
     input logic                       acc_rd_valid,
     input logic [ `BMX_ATT_CTX_W-1:0] acc_rd_ctx,
     input logic [`BMX_ATT_ACC_AW-1:0] acc_rd_addr,
@@ -164,6 +167,20 @@ module bmx_att_out_checker (
   assert property (seg_pop |-> seg_valid);
   a_app_rows :
   assert property (app_row_level <= 2'd2);
+  // a job with append has exactly 2T rows, K and V of each new token
+  logic [5:0] apd_count[`BMX_JOBS];
+  always @(posedge clk) begin
+    for (int t = 0; t < `BMX_JOBS; t++) begin
+      if (!rst_n || flush || (ctx_valid && (ctx_job == 2'(t)))) begin
+        apd_count[t] <= '0;
+      end else if (apd_valid && apd_ready && (open_tag == 2'(t))) begin
+        apd_count[t] <= apd_count[t] + 6'd1;
+      end
+    end
+  end
+  a_apd_rows :
+  assert property (apd_valid && apd_ready |-> apd_count[open_tag] < {open_tokens, 1'b0});
+
   a_fq_pop :
   assert property (fq_pop |-> fq_valid && (fq_job == job_tag));
 
@@ -278,6 +295,7 @@ bind bmx_att_out bmx_att_out_checker u_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .ctx_ctx          (ctx_ctx),
+    .ctx_job          (ctx_job),
     .ctx_valid        (ctx_valid),
     .poison           (poison),
     .flush            (flush),
@@ -291,6 +309,8 @@ bind bmx_att_out bmx_att_out_checker u_checker (
     .apd_valid        (apd_valid),
     .apd_ready        (apd_ready),
     .apd_addr         (apd_addr),
+    .open_tag         (open_tag),
+    .open_tokens      (ctx_tokens_reg[open_ctx]),
     .acc_rd_valid     (acc_rd_valid),
     .acc_rd_ctx       (acc_rd_ctx),
     .acc_rd_addr      (acc_rd_addr),
