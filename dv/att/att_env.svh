@@ -117,6 +117,7 @@ class att_env;
     tail = 0;
     job_count = 0;
     board.last_record_done = -1;
+    board.last_append_done = -1;
   endtask
 
   task write_reg(bit [11:0] addr, bit [31:0] data, bit [1:0] expected_resp = 2'b00);

@@ -156,13 +156,13 @@ class att_fp32;
     return rounded[31:16];
   endfunction
 
-  // ordered compare of two non-NaN values
+  // ordered compare of two non-NaN values, with -0 below +0 as the running
+  // maximum orders them
   static function bit greater(bit [31:0] a, bit [31:0] b);
     bit [31:0] ka;
     bit [31:0] kb;
     ka = a[31] ? ~a : a | 32'h8000_0000;
     kb = b[31] ? ~b : b | 32'h8000_0000;
-    if (is_zero(a) && is_zero(b)) return 0;
     return ka > kb;
   endfunction
 

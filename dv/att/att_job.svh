@@ -171,7 +171,6 @@ class att_job;
     lseq == start + length + tail_positions;
     tokens <= lseq;
     (!partial && causal) -> start + tokens <= lseq;
-    append -> start + tokens <= lseq;
   }
 
   constraint layout_c {
@@ -295,12 +294,14 @@ class att_job;
     return (length + 15) / 16;
   endfunction
 
-  // positions whose pages the job reads, [S, E)
+  // positions whose pages the job reads end at E
   function int unsigned table_end();
     return append ? lseq : start + length;
   endfunction
 
+  // with append, the appended positions can lie on pages before the slice
   function int unsigned first_page();
+    if (append && lseq - tokens < start) return (lseq - tokens) / page_size();
     return start / page_size();
   endfunction
 

@@ -7,12 +7,14 @@ class att_scoreboard;
   int unsigned records_checked;
   int unsigned element_errors;
   longint last_record_done;
+  longint last_append_done;
   byte unsigned snapshot_bytes[longint unsigned];
 
   function new(mem_image image, axi_memory memory);
     this.image = image;
     this.memory = memory;
     last_record_done = -1;
+    last_append_done = -1;
   endfunction
 
   function void expect_bytes(longint unsigned addr, int unsigned count);
@@ -195,6 +197,10 @@ class att_scoreboard;
       for (int unsigned r = 0; r < j.rows(); r++)
       reads.push_back('{j.q_row_address(r), j.q_row_address(r) + 2 * j.dim()});
       reads.push_back('{j.table_base + 4 * j.first_page(), j.table_base + 4 * j.last_page() + 4});
+      foreach (j.append_k_rows[token]) begin
+        reads.push_back('{j.new_row_address(0, token), j.new_row_address(0, token) + j.row_bytes()});
+        reads.push_back('{j.new_row_address(1, token), j.new_row_address(1, token) + j.row_bytes()});
+      end
       foreach (memory.read_log[i]) begin
         if (memory.read_log[i].accept_cycle < j.submit_cycle) continue;
         if (memory.read_log[i].accept_cycle > last_record_done) continue;
@@ -207,6 +213,48 @@ class att_scoreboard;
                    ));
       end
     end
+
+    // append sources are read only once the write gate is open
+    if (last_record_done >= 0)
+      foreach (j.append_k_rows[token]) begin
+        longint unsigned sources[2];
+        sources = '{j.new_row_address(0, token), j.new_row_address(1, token)};
+        foreach (sources[k])
+        foreach (memory.read_log[i])
+        if (memory.read_log[i].accept_cycle >= j.submit_cycle &&
+            memory.read_log[i].accept_cycle <= last_record_done &&
+            overlaps(memory.read_log[i].addr, memory.read_log[i].beats, sources[k],
+                     sources[k] + j.row_bytes()))
+          tb_error($sformatf(
+                   "job %0d read append source %h at cycle %0d before the previous record's response at %0d",
+                   j.number,
+                   memory.read_log[i].addr,
+                   memory.read_log[i].accept_cycle,
+                   last_record_done
+                   ));
+      end
+
+    // K and V reads follow every append write of earlier jobs
+    if (last_append_done >= 0)
+      for (int unsigned t = j.start; t < j.start + j.length; t++) begin
+        if (j.is_appended(t)) continue;
+        for (int is_v = 0; is_v < 2; is_v++) begin
+          longint unsigned row;
+          row = att_ref_model::kv_row_address(j, image, is_v, t);
+          foreach (memory.read_log[i])
+          if (memory.read_log[i].accept_cycle >= j.submit_cycle &&
+              memory.read_log[i].accept_cycle <= last_append_done &&
+              overlaps(memory.read_log[i].addr, memory.read_log[i].beats, row, row + j.row_bytes()))
+            tb_error($sformatf(
+                     "job %0d read %h at cycle %0d before an earlier job's append response at %0d",
+                     j.number,
+                     memory.read_log[i].addr,
+                     memory.read_log[i].accept_cycle,
+                     last_append_done
+                     ));
+        end
+      end
+
     foreach (j.append_k_rows[token]) begin
       longint unsigned rows[2];
       rows = '{j.append_k_rows[token], j.append_v_rows[token]};
@@ -230,6 +278,7 @@ class att_scoreboard;
                    memory.read_log[i].accept_cycle,
                    written
                    ));
+        if (written > last_append_done) last_append_done = written;
       end
     end
     last_record_done = memory.write_log[record_entry].done_cycle;

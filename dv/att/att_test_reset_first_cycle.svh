@@ -58,6 +58,7 @@ class att_test_reset_first_cycle extends att_test_base;
     e.tail = 0;
     e.job_count = 0;
     e.board.last_record_done = -1;
+    e.board.last_append_done = -1;
 
     @(posedge e.sys.clk);
     first_cycle = e.sys.cycle;

@@ -62,6 +62,7 @@ class att_test_append extends att_test_base;
     groups.push_back('{make(KV_E5M2, 0, 3, 8, 1, 87, 64, 23, 1)});
     groups.push_back('{make(KV_E4M3, 1, 2, 2, 4, 100, 32, 68, 1)});
     groups.push_back('{make(KV_BF16, 0, 4, 1, 3, 250, 192, 58, 0)});
+    groups.push_back('{make(KV_E4M3, 1, 0, 1, 8, 20, 16, 4, 0)});
     foreach (groups[g]) begin
       tb_info($sformatf("group %0d", g));
       if (g > 0) e.reset_dut();
