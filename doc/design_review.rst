@@ -206,3 +206,88 @@ of the streamed write contract and the two load walkers. A test named here runs 
        count and has as many completions.
      - ``int8_thin`` and ``mxfp4_1x16``, and the sequencer's bounded proof
        (``make formal``, compute only on a loaded half)
+
+Attention engine
+----------------
+
+The attention engine's plan was reviewed in the same way before its RTL was
+written. Rows A1 to A6 are its findings. The engine's ordering protocol was
+then model-checked (``make model``, model ``bmx_att_order``), and the model's
+counterexamples with one rule removed are listed in the attention engine's
+verification page. A row that names no top-level test waits for the features
+that are not yet verified at the top level (README, Known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 26 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A1
+     - The last block's positions outside the slice set the V alignment
+       (L = Lseq = 17, P = 16, D = 64, E4M3, positions 17 to 31 holding 448
+       or a NaN of a freed sequence), so position 16's value was shifted out
+       or its dimension turned NaN although those positions are masked.
+     - high
+     - Only positions inside the slice are read. The rest of the slot reads
+       as zero and is left out of exponent tracking, so the V block exponent
+       is taken over the slice alone.
+     - ``att_a1`` (L = 17 and L = 33 with the unused positions of the pages
+       filled with large values and NaNs), against the reference model and
+       the float64 check
+   * - A2
+     - The write gate and the own-append hold deadlock with K one block ahead
+       across jobs: job j with L = 64, then job j + 1 with Lseq = L = 5 and
+       append. K0 of job j + 1 waits for its append, which waits for job j's
+       record, which waits for job j's last V, queued behind K0 of job j + 1.
+     - high
+     - The walker issues job j's last V rows before any read of job j + 1,
+       and a read held by an ordering rule never holds back a read of an
+       earlier job.
+     - ``make model``: ``bmx_att_order`` holds with the rule and finds this
+       deadlock without it. The top-level sequence under the cycle watchdog
+       waits for append at the top level.
+   * - A3
+     - In partial mode a row can see no position in the whole job (causal,
+       T = 8, G = 2, Lseq = 4,100, S = 4,096, L = 4), and its O came from
+       whatever an earlier job left in the accumulator.
+     - medium
+     - Each row has a seen bit. An unseen row writes +0 for O and
+       (m, l) = (−inf, +0), and the first visible block writes the
+       accumulator without reading it.
+     - Not reached yet. The random jobs of ``att_random`` run partial mode
+       but produced no unseen row on their seeds, and the directed case after
+       a job that leaves large values and NaNs in the accumulator is not
+       written yet.
+   * - A4
+     - T above Lseq with append passed the check (Lseq = 1, T = 2), so the
+       append position −1 wrapped and wrote K and V rows at an address read
+       256 KiB past the block table.
+     - medium
+     - T above Lseq is malformed (code 0x01), and no position arithmetic
+       wraps.
+     - ``att_malformed``, whose memory model checks that no byte changes
+   * - A5
+     - A later job's append wrote before an earlier job's error: job j
+       (L = 64), then job j + 1 rolled back to Lseq = 50 with append at
+       position 49. The append left about 200 cycles before job j's O burst
+       got SLVERR, so the cache changed although job j failed.
+     - medium
+     - A job's writes, and its append source reads, start only after the
+       previous job's record has its OKAY response.
+     - ``make model`` (the model finds the case with the gate removed). The
+       top-level test with SLVERR on job j's first O burst waits for the
+       error tests of the attention engine.
+   * - A6
+     - At D = 64 E4M3 in the vLLM layout a K or V row is a 2-beat burst, so
+       64 read bursts in flight cover only 128 of the 200 beats that
+       200-cycle reads need, capping the read port near 64%.
+     - low
+     - The engine's instance of the AXI master keeps 128 read bursts in
+       flight (16 IDs × 8).
+     - The walker's own bench measured 97.0% of the read port at D = 64
+       E4M3 with one request per row. The reported top-level figure in
+       ``make test-att-perf`` is not measured yet.
