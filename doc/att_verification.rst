@@ -1,0 +1,185 @@
+Attention engine verification
+=============================
+
+The attention engine is verified at the top level against its own
+transaction-level reference model, which computes every job bit for bit from
+the Numerics section of the Attention engine interface, and again in float64
+with NumPy and ml-dtypes within the bound that the same page derives. The
+model and the tests were written from the interface page and the top's ports
+alone. The ordering protocol was model-checked in Murphi before the
+sequencer and walker RTL were final.
+
+Testbench
+---------
+
+The testbench (``dv/att``) drives ``bmx_att_top`` through the matrix
+engine's AXI memory model and register driver, which it includes from
+``dv/tb`` rather than copying. The memory model stalls every channel at
+random, reorders read responses across IDs, interleaves read beats and can
+inject error responses. The attention bench adds these classes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Role
+   * - ``att_job``
+     - Random descriptor fields under constraints, the visible positions of
+       each row, the descriptor words
+   * - ``att_page_allocator``
+     - Pages at random addresses, pages shared between sequences, pages that
+       cross 4 KB boundaries
+   * - ``att_job_builder``
+     - Q, K, V, block table and append rows in memory, including values in
+       the pages outside the slice
+   * - ``att_ref_model``, ``att_fp32``
+     - The bit-exact model: element decoding, block floating point, scores,
+       EXP2 and RCP with their tables computed from their formulas, the
+       softmax and value updates, output rounding, partial mode and special
+       values. FP32 addition, multiplication and rounding are written from
+       IEEE 754 with exact integers.
+   * - ``att_scoreboard``
+     - Every O and statistics byte, every completion record, the interrupt,
+       and a snapshot comparison showing that no other byte outside the
+       completion ring changed
+   * - ``att_env``
+     - Ring set-up, job submission, the cycle watchdog and the read-port
+       measurement
+
+Every test starts from random initial state (``+verilator+rand+reset+2``),
+runs with the bound checkers of every unit and of the AXI master, and writes
+each job to a file for ``dv/scripts/check_att_float64.py``. The float64 check
+fails a test on any element outside the bound or any mismatch of NaN or
+infinity in class and sign. It takes σ over the positions with a finite
+score, and the job builder keeps V below 2^40 and the V scale at 2^-8 or more,
+because the bound has no term for an overflowing accumulator or for
+subnormal results. The bound is loose (it charges every Q and K element a
+whole unit of truncation), so the bit-exact scoreboard is the check that
+finds small errors. The largest error seen in the regression is 0.43 of the
+bound.
+
+The model is itself checked by ``make test-att-model``: 13 hand-worked jobs
+with exact expected bits (identity, equal scores, causal masks, an unseen
+row, a NaN key, an infinite value, a −inf score, a score 25 below the
+maximum, a maximum that rises in a late block and review case A1), 120,193
+arithmetic vectors compared with NumPy and ml-dtypes (FP32 addition and
+multiplication, BF16 rounding, EXP2, RCP and both tables), and 40 random jobs
+per seed through the float64 check.
+
+Tests
+-----
+
+``make test`` runs the attention regression and long lists beside the
+matrix engine's, with the tests of ``dv/tests/cases/att_known.list`` reported
+first without failing the target. ``make test-att-perf`` runs the target
+measurements.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``att_single_fp32_r1`` to ``att_single_bf16_r16``
+     - Single jobs with a BF16 cache, D = 128, P = 16, FP32 and BF16 output,
+       R of 1, 8 and 16, L of 1, 15, 16 and 17
+   * - ``att_long_*``
+     - The same with L of about 3,000
+   * - ``att_queue``
+     - Jobs queued in batches through an 8-entry ring, with prefetch of a
+       full queue and ring wrap
+   * - ``att_pages``
+     - Pages at random addresses, shared between sequences and crossing
+       4 KB boundaries
+   * - ``att_a1``
+     - Review case A1: L = 17 and L = 33 with large values and NaNs in the
+       unused positions of the last page
+   * - ``att_random``, ``att_random_long``
+     - Constrained-random jobs over every KV format, D, P, G, T, causal and
+       partial mode, fence, and special values in Q, K and V
+   * - ``att_append``, ``att_random_append``
+     - Append, including an append job after another and appended positions
+       that the job reads
+   * - ``att_malformed``
+     - Every validation code (0x01 to 0x05), including review case A4, with
+       no byte of memory changed, the error record, the halt and the resume
+   * - ``att_registers``
+     - Register map, access rules and the identifier
+   * - ``att_reset_traffic``, ``att_reset_first_cycle``
+     - Reset in mid-traffic, and an access on each port in the first cycle
+       after reset
+   * - ``att_latency``
+     - The L = 64 job against its 1,800-cycle target
+   * - ``att_decode_*_perf``, ``att_batch_perf``
+     - The read-port targets (``make test-att-perf``)
+
+The read port is busy in a cycle with an R handshake. The measurement window
+opens when the RING_TAIL write is accepted and closes at the first cycle
+with ``irq`` high after the last completion record's write response.
+
+Not yet verified at the top level: AXI error responses on every read source
+and write (codes 0x10 to 0x1A), a page address past 2^48 (0x16), review cases
+A2, A3 and A5, and line, branch and cover point coverage of the attention
+RTL. The memory model's error injection is wired into the bench but no
+attention test uses it yet.
+
+Ordering model
+--------------
+
+``make model`` runs ``model/bmx_att_order.m``, a message-level model of
+three jobs on one page of two 16-position blocks, over 864 combinations of
+job shapes: each job reads one or two blocks and appends nothing, into block
+0, into block 1 (inside or past its slice) or across the block boundary, and
+the later jobs may carry the fence bit. It models the walker's single
+in-order read stream, reads returning in any order, one in-order write
+stream on one write ID, completion records, OKAY or SLVERR on any response,
+and a version per appended position. It checks that every read returns the
+value that ring order defines, that fenced reads see earlier writes, the
+write gate, records in ring order after their job's writes, that nothing is
+written after an earlier job's error, and freedom from deadlock (as a
+liveness property). With every rule in place it explores 2,478,012 states
+with no error in 82 s.
+
+The model fixed these points, which the interface page now states: the write
+gate opens on the OKAY response of the previous record, not when it is
+issued; the append source reads wait for the same gate; a job's K and V reads
+wait for every append that earlier jobs ask for, issued or not; and the fence
+waits for the earlier records' responses.
+
+It leaves out resume, descriptor checks, Q and block-table reads, ring slots,
+buffers and the write buffer's size, and multi-beat bursts. It allows at most
+three reads in flight and one error per run, every job starts at S = 0, and
+one location per block stands for its appended position.
+
+With one rule removed at a time the model finds these counterexamples. Each
+is a top-level sequence still to be written, except where a test is named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Counterexample
+   * - Last V of job j before any read of job j + 1 (review A2)
+     - Job 0 with L = Lseq = 32, then job 1 rolled back to Lseq = L = 5 with
+       append at position 4. The stream K0(0) K1(0) V0(0) A(1) K0(1) V1(0)
+       hangs, because A(1) waits for job 0's record, which needs V1(0).
+       ``make model`` checks that this deadlock is found.
+   * - Write gate
+     - Jobs 0 and 1 each read one block. Both O writes are issued, job 0's O
+       gets SLVERR, and job 1's O is already written.
+   * - Write gate and append source gate
+     - Job 0 reads block 0 and job 1 appends into block 0. Job 1's append
+       lands before job 0's K0 returns, so job 0 reads the new token.
+   * - Gate opened when the record is issued
+     - As above, with job 0's record write failing (fatal) after job 1's
+       append is issued.
+   * - Append source gate
+     - Job 1's append data waits at the head of the write stream for job 0's
+       record, with job 0's O behind it, and the engine hangs.
+   * - Own-append hold
+     - Job 0 with L = Lseq ≤ 16 appends T = 1 in block 0 and reads K0 before
+       the append write's response, seeing the old value.
+   * - Earlier-append hold
+     - Job 0 (L = 16, Lseq = 20) appends position 19 past its slice. Job 1
+       (L = 32) reads K1 while job 0's append is still in the write stream.
+   * - Fence
+     - Job 1 with the fence bit reads before job 0's O has landed.
