@@ -62,6 +62,7 @@ module bmx_att_walk_append (
   reg run_reg;
   reg [JOB_W-1:0] job_reg;
   reg [ROW_W:0] tau_reg;
+  reg [ROW_W:0] tokens_reg;
   reg v_reg;
   reg row_reg;
   reg [CREDIT_W-1:0] credit_reg;
@@ -111,7 +112,7 @@ module bmx_att_walk_append (
   wire fifo_ready;
   wire cache_ready = base_ready_reg && (!second_reg || second_loaded_reg);
   wire second_go = second_reg && page_held_reg[1] && !second_loaded_reg;
-  wire working = run_reg && (tau_reg != tokens);
+  wire working = run_reg && (tau_reg != tokens_reg);
   wire take = offer_take;
   wire token_end = take && v_reg;
   wire [SHIFT_W-1:0] pos_next = (pos_reg + 1'b1) & page_mask;
@@ -251,10 +252,12 @@ module bmx_att_walk_append (
     end
   endgenerate
 
-  // order of the appended rows
+  // order of the appended rows. The token count is held here because the next job's fields
+  // load a few cycles ahead of its start, and the finished job must not see its count change.
   always @(posedge clk) begin
     if (start) begin
-      job_reg <= job;
+      job_reg    <= job;
+      tokens_reg <= tokens;
     end
   end
 
