@@ -1,9 +1,20 @@
 # Balsamroot-MXU
 
-Balsamroot-MXU is a 1,024-MAC matrix engine for LLM inference. It computes
-C = A×B (+C) for jobs that software queues as 64-byte descriptors in a ring in
-memory, on INT8, FP8 (E4M3, E5M2) and MXFP4 operands with INT32 or FP32
-accumulation. It is written in Verilog-2005 for one 450 MHz clock on ASAP7.
+Balsamroot-MXU holds two accelerator blocks for LLM inference, each with its
+own top, register port, descriptor ring, AXI4 master and interrupt, and each
+usable alone. Both are written in Verilog-2005 for one 450 MHz clock on
+ASAP7 and share the AXI master, the FIFO and RAM wrappers, the ring and
+completion modules of the host interface and the FP32 arithmetic.
+
+- The matrix engine (`bmx_top`) is a 1,024-MAC engine. It computes
+  C = A×B (+C) for jobs that software queues as 64-byte descriptors, on INT8,
+  FP8 (E4M3, E5M2) and MXFP4 operands with INT32 or FP32 accumulation.
+- The attention engine (`bmx_att_top`) computes decode-time attention over a
+  paged key-value cache for jobs queued as 128-byte descriptors. It is at
+  version 0.1: its main path runs and meets its read-port targets, and the
+  features listed under Known issues are not yet verified at the top level.
+
+## Matrix engine
 
 ```
               AXI4-Lite                                   irq
@@ -34,7 +45,7 @@ accumulation. It is written in Verilog-2005 for one 450 MHz clock on ASAP7.
                                    | AXI4, 256 bits
 ```
 
-## Features
+### Features
 
 - 32×32 output-stationary MAC array with exact products and 54-bit group sums
   in carry-save form, one K step per cycle
@@ -57,17 +68,73 @@ accumulation. It is written in Verilog-2005 for one 450 MHz clock on ASAP7.
 - Descriptor ring with four-deep prefetch, validation, completion records in
   ring order, interrupts, error halt and resume
 
+## Attention engine
+
+```
+         AXI4-Lite                                              irq
+             |                                                   ^
+   +---------v---------------------------------------------------+--+
+   | bmx_att_host: registers, ring, prefetch, check, records         |
+   +---------+---------------------------------------------^--------+
+             | jobs                                  dones |
+   +---------v---------------------------------------------+--------+
+   | bmx_att_seq: two contexts, tags, write gate, fence, poison     |
+   +--+------------------------------------------------------+------+
+      | start                                                |
+   +--v-----------+   +----------+   +-----------+   +--------v-+
+   | bmx_att_walk |   | bmx_att_ |   | bmx_att_  |   | bmx_att_ |
+   | table, pages,|   | qk       |-->| softmax   |-->| pv       |
+   | Q, K, V,     |   | 8 lanes  | s | m, l, exp2| P | acc      |
+   | append reads |   +----^-----+   +-----+-----+   +--^----+--+
+   +--+-----------+        | K             | m, l       | V    | acc
+      |              +-----+---------------|------------+-+    |
+      |              | bmx_att_kv: K and V rings, align  |     |
+      |              +-----------------------------------+     |
+      |                            +---------------------------v--+
+      | reads                      | bmx_att_out: 1/l, O, stats,  |
+      |                            | appended rows, write stream  |
+   +--v----------------------------+---------------+--------------+
+   | bmx_axi: 16 read IDs x 8 bursts, realignment, write buffer    |
+   +-------------------------------+-------------------------------+
+                                   | AXI4, 256 bits
+```
+
+### Features
+
+- One KV head of one sequence per job: R = G·T query rows up to 16, head
+  dimension 64, 128 or 256, pages of 16 to 256 tokens at any 32-byte
+  aligned address through a block table of 32-bit page numbers, a slice
+  [S, S + L) of the sequence, causal masks, normalized output in FP32 or
+  BF16, and partial mode with (m, l) per row for merging slices
+- BF16, E4M3 and E5M2 caches converted to block floating point: exact
+  integer dot products of 8 rows × 16 dimensions per cycle, scores rounded
+  twice to FP32, an online softmax with a table exp2, block sums of P·V
+  rounded once, FP32 accumulators with the correction factor, and a
+  table-seeded reciprocal with two Newton steps, all bit-exact to the
+  specification
+- Walker that reads only the slice, K one block ahead of V, coalesces
+  contiguous rows into runs of up to 16 beats and forms each page address
+  with a pipelined 32 × 32 multiply and a 2^48 check
+- K and V rings of 32 KiB, each four single-port banks that take one written
+  and one read beat per cycle, with exponent tracking as beats arrive
+- Two contexts, so that the loads of one job overlap the compute of the
+  previous one, and a write gate that holds a job's writes until the
+  previous record has come back without error
+- The matrix engine's host interface: 128-byte descriptors with four-deep
+  prefetch, validation, completion records in ring order, interrupts, error
+  halt and resume
+
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | Verilog-2005 sources, `bmx.f` file list, `include/bmx_defs.vh` |
-| `dv/` | top-level testbench (`tb/`), bound assertion checkers (`checkers/`), unit testbenches (`unit/`), formal wrappers and sby files (`formal/`), scripts and test lists (`tests/cases/`) |
-| `doc/` | interface specification, microarchitecture, verification, test plan, mutants, design review |
-| `sw/` | C register header `bmx_regs.h` |
+| `rtl/` | Verilog-2005 sources, file lists `bmx.f` (matrix engine) and `bmx_att.f` (attention engine), `include/bmx_defs.vh` and `include/bmx_att_defs.vh` |
+| `dv/` | matrix testbench (`tb/`), attention testbench (`att/`), bound assertion checkers of both (`checkers/`), unit testbenches (`unit/`), formal wrappers and sby files (`formal/`), scripts and test lists (`tests/cases/`) |
+| `doc/` | matrix engine: interface specification, microarchitecture, verification, test plan, mutants; attention engine: interface, microarchitecture, verification (`att_*.rst`); design review of both |
+| `sw/` | C register headers `bmx_regs.h` and `bmx_att_regs.h` |
 | `syn/` | elaboration, OpenROAD flow config and SDC, placement and synthesis scripts |
-| `model/` | Murphi models of the ownership and ordering protocol |
-| `scripts/` | generator of the Kp table, mutant draw and runner, coverage report |
+| `model/` | Murphi models of both ordering protocols |
+| `scripts/` | generators of the Kp table and of the attention exp2 and reciprocal tables, mutant draw and runner, coverage report |
 
 ## Running
 
@@ -77,37 +144,49 @@ The test command, which CI runs through `.ci/run`, is
 make lint elab test coverage formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the full design and on the
+`make lint` runs Verilator `-Wall` and slang on both engines and on the
 array at 4 × 4, and fails when a file in `rtl/` or `dv/checkers/` differs from
 the output of `verible-verilog-format` with the flags in the Makefile (`make
-format` rewrites them). `make elab` reads the whole design into Yosys and
-checks it for latches, combinational loops, undriven and multiply driven nets.
+format` rewrites them). `make elab` reads each engine into Yosys and checks
+it for latches, combinational loops, undriven and multiply driven nets.
 `make test` runs the unit testbenches of the AXI master, the MAC array and the
-row accumulate units, then the top-level regression, with random initial state
-and the bound assertion checkers on. Each top-level job is checked byte for
-byte against the reference model and again in float64 with NumPy and
-ml-dtypes. The tests of the known-issues list (`dv/tests/cases/known.list`)
-run first and are reported without failing the target. Every testbench is
-built with coverage counters, and `make coverage` reports line and branch
-coverage of `rtl/` per unit and the cover points from what `make test` left.
+row accumulate units, then the top-level regressions of the two engines side
+by side, with random initial state and the bound assertion checkers on. Each
+top-level job is checked byte for byte against the engine's reference model
+and again in float64 with NumPy and ml-dtypes. The tests of the known-issues
+lists (`dv/tests/cases/known.list` and `att_known.list`) run first and are
+reported without failing the target. Every testbench is built with coverage
+counters, and `make coverage` reports line and branch coverage of the matrix
+engine's `rtl/` per unit and the cover points from what `make test` left.
 `make formal` runs the SymbiYosys proofs (Verification, Formal proofs). `make
 mutants` applies each row of `dv/tests/cases/mutants.tsv` to a copy of the
 design and runs its test (Mutation testing).
 
-Outside CI, `make test-perf` runs the utilization measurements, `make model`
-runs the two Murphi models (Debian package `rumur`, which the model script
-installs), `make place UNIT=<unit>` runs one unit through the OpenROAD flow's
-placement on ASAP7, and `make synth` synthesizes the full-size design
-hierarchically (both need `FLOW_HOME`, see Physical design and timing). The tools are Verilator 5.052, slang 11, Verible, Yosys 0.69
-with eqy, SymbiYosys and abc, ccache (Debian package, which `.ci/run`
-installs) and Python 3 with NumPy and ml-dtypes. A full `.ci/run` took
-1,856 s on an 8-core machine (lint 56 s, elab 60 s, test 1,050 s, coverage
-7 s, formal 53 s, mutants 630 s).
+Outside CI, `make test-perf` and `make test-att-perf` run the utilization
+and read-port measurements, `make model` runs the three Murphi models
+(Debian package `rumur`, which the model script installs), `make place
+UNIT=<unit>` runs one unit through the OpenROAD flow's placement on ASAP7,
+`make pnr UNIT=<unit>` runs it to the end of the flow with the routed
+checks, and `make synth` synthesizes the full-size matrix engine
+hierarchically (all three need `FLOW_HOME`, see Physical design and timing).
+Layout runs unit by unit from one config and SDC, because the matrix engine
+is far past 40,000 cells: every unit at full size except the MAC array, laid
+out at 4 × 4 with its cell, and the row accumulate units, laid out at eight
+rows and as one row unit with its macro. The tools are Verilator 5.052,
+slang 11, Verible, Yosys 0.69 with eqy, SymbiYosys and abc, ccache (Debian
+package, which `.ci/run` installs) and Python 3 with NumPy and ml-dtypes. A
+full `.ci/run` took 1,856 s on an 8-core machine before the attention engine
+was added (lint 56 s, elab 60 s, test 1,050 s, coverage 7 s, formal 53 s,
+mutants 630 s).
 
 ## Measured results
 
 Each figure comes from one run of the named target on the design as it
-stands. Cycle counts and utilization use 200-cycle reads and 50-cycle write
+stands.
+
+### Matrix engine
+
+ Cycle counts and utilization use 200-cycle reads and 50-cycle write
 responses unless the row says otherwise and are counted from the RING_TAIL
 write.
 
@@ -120,6 +199,8 @@ write.
 | INT8, same shape, INT32 out | | 98.8% | `make test-perf` (`utilization`) |
 | E4M3, same shape, column scale and bias, BF16 out | | 98.8% | `make test-perf` (`utilization_e4m3_vectors`) |
 | INT8, same shape, BF16 out, 200-cycle write responses | | 98.6% | `make test-perf` (`utilization_write_slow`) |
+| 64 INT8 jobs of 128 × 128 × 64, INT32 out, queued at once | | 44.7% | `make test-perf` (`utilization_short_k`) |
+| E4M3, M = N = 512, K = 256 (one K panel per block), column scale and bias, BF16 out | | 95.2% | `make test-perf` (`utilization_e4m3_vectors_k256`) |
 | Line and branch coverage of `rtl/`, every unit (Kp table entries excluded) | ≥ 90% each | lowest unit: host, 97.9% of lines, 98.1% of branches; total 99.8% and 99.6% | `make coverage` |
 | Cover points (checker cover statements and covergroup bins) | every one hit | 241 of 241 | `make coverage` |
 | SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS | 8 of 8 PASS in 61 s | `make formal` |
@@ -130,7 +211,24 @@ write.
 | Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | host +162, sequencer +180, address generators +193, AXI master +249, scratchpad +168, epilogue +169, one row unit +589, 8 row units +185, 4 × 4 array +753 ps | `make place UNIT=<unit>` |
 | Routed unit: router violations, and worst setup and hold slack at the slow (WC) and fast (BC) corners after routing | 0 violations, every slack ≥ 0 ps | sequencer: 0 violations, setup +50 (WC) and +600 (BC), hold +32 (WC) and +5 (BC); one row unit: 0 violations, setup +377 (WC) and +752 (BC), hold −3 (WC) and +2 (BC); both routed netlists pass the reset check from X and `int8_32`; other units not routed | `make pnr UNIT=<unit>` |
 
+### Attention engine
+
+Read-port figures count the cycles with an R handshake, from the cycle the
+RING_TAIL write is accepted to the first cycle with `irq` high after the last
+record's write response, with 200-cycle reads and 50-cycle write responses.
+
+| measurement | target | result | make target (test) |
+|---|---|---|---|
+| Decode, L = 4,096, R = 8, D = 128, E4M3, P = 16, pages at random | read port busy ≥ 85% | 95.3% | `make test-att-perf` (`att_decode_e4m3_perf`) |
+| The same with a BF16 cache and R = 16 (G = 8, T = 2, causal) | ≥ 85% | 96.5% | `make test-att-perf` (`att_decode_bf16_r16_perf`) |
+| 32 jobs of L = 512 for different sequences, R = 8, D = 128, E4M3, 10% random ready deassertion on every channel | ≥ 80% | 88.1% | `make test-att-perf` (`att_batch_perf`) |
+| Decode, L = 4,096, R = 8, D = 128, BF16 cache | | 98.1% | `make test-att-perf` (`att_decode_bf16_perf`) |
+| L = 64, R = 8, D = 128, E4M3, BF16 out, to irq | ≤ 1,800 cycles | 1,971 cycles (missed) | `make test` (`att_latency`, known-issues list) |
+| Ordering model, three jobs on one page, 864 job shapes | no error, no deadlock, within 5 minutes | 2,478,012 states, no error, liveness holds, in 82 s; finds the deadlock of review case A2 with the last-V rule removed | `make model` |
+
 ## Known issues
+
+### Matrix engine
 
 - Every unit meets 2,222 ps at the slow corner after `make place
   UNIT=<unit>`, the array at 4 × 4 and the row accumulate units at eight
@@ -169,14 +267,13 @@ write.
   error from a transfer at the ports and neither that handshake nor the
   poison latency can be seen there. A beat waiting for a full write buffer
   (row 16) is reached 50 times. Every point passed.
-- A job with column scale or bias holds the first drain of every block until
-  the previous block has left the epilogue and the new vectors have arrived,
-  because there is one vector buffer. At M = N = 512 and K = 1,024 the wait
-  is hidden behind compute, and shapes with one K panel per block have not
-  been measured.
-- A stream of short-K jobs waits on tile slots, because the C gate holds a
-  job's drains until the previous job's record is back. Its throughput has
-  not been measured.
+- A stream of short-K jobs runs at 44.7% MAC utilization (64 jobs of
+  128 × 128 × 64 with INT32 output), and no change to the engine can bring
+  it to 70%: each job computes for 1,024 cycles but writes 2,048 beats of C,
+  so the 256-bit write port caps it at 50%. Between jobs the write port also
+  idles about 155 cycles, waiting for the last write response and the
+  record's round trip, which the error rule needs, and for the drain
+  pipeline to refill.
 - The descriptor prefetch holds four descriptors besides the four jobs
   inside, so up to eight entries past RING_HEAD can be read.
 - The first and last K step and the first drain word in the latency budget
@@ -185,3 +282,28 @@ write.
   (863 cycles) were traced on the joined design.
 - Mutant row 14 is waived, with its reason on the mutants page: eqy cannot
   show that the changed count is never used while every job is poisoned.
+
+### Attention engine
+
+- The L = 64 job takes 1,971 cycles to the interrupt against the
+  specification's 1,800 (`att_latency`, in the known-issues list). The
+  output unit takes 139 of them from the last accumulator update to its
+  last beat, and the value unit's last pass about 150 after the last
+  statistics. No latency work has been done yet.
+- These features are built in the RTL but not yet verified at the top
+  level: AXI error responses on every read source and write (codes 0x10 to
+  0x1A), a page address past 2^48 (0x16), the review sequences A2, A3 and A5
+  and the ordering model's other counterexamples as top-level tests.
+- An infinite Q element against a finite K element so small that its block
+  floating point integer is 0 gives a NaN score, where the specification
+  gives ±inf, because the ring read port carries no zero flag per element.
+- The float64 check's bound has no term for an overflowing accumulator or
+  for subnormal results, so the job builder keeps V below 2^40 and the V
+  scale at 2^-8 or more.
+- The ring buffer commits a written beat within 4 cycles, which the walker's
+  announcement of a block relies on. This rests on the unit's bound checker
+  and its runs, not on a proof.
+- No line, branch or cover point coverage of the attention RTL is collected
+  or reported, it has no formal proofs and no mutants, the softmax and value
+  units have no committed unit testbenches, and its units have not been
+  synthesized or placed.
