@@ -292,8 +292,7 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   statistics. No latency work has been done yet.
 - An append job that follows another append job gets two stale
   appended-row addresses from the walker before its own, so `att_append`
-  and `att_random_append` fail and stand in the known-issues list. Single
-  append jobs pass in the random tests.
+  and `att_random_append` fail and stand in the known-issues list.
 - These features are built in the RTL but not yet verified at the top
   level: AXI error responses on every read source and write (codes 0x10 to
   0x1A), a page address past 2^48 (0x16), the review sequences A2, A3 and A5
