@@ -9,6 +9,7 @@ class att_scoreboard;
   longint last_record_done;
   longint last_append_done;
   byte unsigned snapshot_bytes[longint unsigned];
+  int read_owner[int];
 
   function new(mem_image image, axi_memory memory);
     this.image = image;
@@ -150,6 +151,61 @@ class att_scoreboard;
     return addr < high && addr + 32 * beats > low;
   endfunction
 
+  // reads leave in ring order and jobs are checked in ring order, so the
+  // first reads of a range since the submission that no earlier job took
+  // are the job's own; a later job on shared pages is checked on the rest
+  function void claim_range(int number, longint since, longint limit, longint unsigned low,
+                            longint unsigned high);
+    bit covered[];
+    longint unsigned left;
+    covered = new[high - low];
+    left = high - low;
+    foreach (memory.read_log[i]) begin
+      longint unsigned first;
+      longint unsigned last;
+      if (left == 0) break;
+      if (memory.read_log[i].accept_cycle < since || memory.read_log[i].accept_cycle > limit)
+        continue;
+      if (read_owner.exists(i) && read_owner[i] != number) continue;
+      if (!overlaps(memory.read_log[i].addr, memory.read_log[i].beats, low, high)) continue;
+      read_owner[i] = number;
+      first = memory.read_log[i].addr > low ? memory.read_log[i].addr : low;
+      last = memory.read_log[i].addr + 32 * memory.read_log[i].beats;
+      if (last > high) last = high;
+      for (longint unsigned b = first; b < last; b++)
+      if (!covered[b-low]) begin
+        covered[b-low] = 1;
+        left--;
+      end
+    end
+  endfunction
+
+  function void claim_reads(att_job j, longint limit);
+    for (int unsigned r = 0; r < j.rows(); r++)
+    claim_range(j.number, j.submit_cycle, limit, j.q_row_address(r),
+                j.q_row_address(r) + 2 * j.dim());
+    claim_range(j.number, j.submit_cycle, limit, j.table_base + 4 * j.first_page(),
+                j.table_base + 4 * j.last_page() + 4);
+    for (int unsigned t = j.start; t < j.start + j.length; t++) begin
+      if (j.is_appended(t)) continue;
+      for (int is_v = 0; is_v < 2; is_v++) begin
+        longint unsigned row;
+        row = att_ref_model::kv_row_address(j, image, is_v, t);
+        claim_range(j.number, j.submit_cycle, limit, row, row + j.row_bytes());
+      end
+    end
+    foreach (j.append_k_rows[token]) begin
+      longint unsigned rows[4];
+      rows = '{j.new_row_address(0, token), j.new_row_address(1, token), j.append_k_rows[token],
+               j.append_v_rows[token]};
+      foreach (rows[k]) claim_range(j.number, j.submit_cycle, limit, rows[k], rows[k] + j.row_bytes());
+    end
+  endfunction
+
+  function bit other_job(att_job j, int entry);
+    return read_owner.exists(entry) && read_owner[entry] != j.number;
+  endfunction
+
   // the record follows every write response of its job, the job's writes
   // follow the previous record's response, a fenced job reads nothing
   // before it, and appended rows are read only after their write responses
@@ -165,6 +221,7 @@ class att_scoreboard;
       tb_error($sformatf("no record write seen for job %0d", j.number));
       return;
     end
+    claim_reads(j, memory.write_log[record_entry].accept_cycle);
     write_ranges(j, ranges);
     first_write = -1;
     foreach (memory.write_log[i]) begin
@@ -203,7 +260,7 @@ class att_scoreboard;
       end
       foreach (memory.read_log[i]) begin
         if (memory.read_log[i].accept_cycle < j.submit_cycle) continue;
-        if (memory.read_log[i].accept_cycle > last_record_done) continue;
+        if (memory.read_log[i].accept_cycle > last_record_done || other_job(j, i)) continue;
         foreach (reads[r])
         if (overlaps(memory.read_log[i].addr, memory.read_log[i].beats, reads[r][0], reads[r][1]))
           tb_error($sformatf(
@@ -222,7 +279,7 @@ class att_scoreboard;
         foreach (sources[k])
         foreach (memory.read_log[i])
         if (memory.read_log[i].accept_cycle >= j.submit_cycle &&
-            memory.read_log[i].accept_cycle <= last_record_done &&
+            memory.read_log[i].accept_cycle <= last_record_done && !other_job(j, i) &&
             overlaps(memory.read_log[i].addr, memory.read_log[i].beats, sources[k],
                      sources[k] + j.row_bytes()))
           tb_error($sformatf(
@@ -243,7 +300,7 @@ class att_scoreboard;
           row = att_ref_model::kv_row_address(j, image, is_v, t);
           foreach (memory.read_log[i])
           if (memory.read_log[i].accept_cycle >= j.submit_cycle &&
-              memory.read_log[i].accept_cycle <= last_append_done &&
+              memory.read_log[i].accept_cycle <= last_append_done && !other_job(j, i) &&
               overlaps(memory.read_log[i].addr, memory.read_log[i].beats, row, row + j.row_bytes()))
             tb_error($sformatf(
                      "job %0d read %h at cycle %0d before an earlier job's append response at %0d",
@@ -268,7 +325,7 @@ class att_scoreboard;
           written = memory.write_log[i].done_cycle;
         foreach (memory.read_log[i])
         if (memory.read_log[i].accept_cycle >= j.submit_cycle &&
-            memory.read_log[i].accept_cycle <= written &&
+            memory.read_log[i].accept_cycle <= written && !other_job(j, i) &&
             overlaps(memory.read_log[i].addr, memory.read_log[i].beats, rows[k],
                      rows[k] + j.row_bytes()))
           tb_error($sformatf(

@@ -30,6 +30,12 @@ class att_test_select;
       end
       "att_batch_perf": t = att_test_perf::new(e, name, KV_E4M3, 0, 8, 1, 0, 512, 32, 10, 80);
       "att_latency": t = att_test_perf::new(e, name, KV_E4M3, 1, 8, 1, 0, 64, 1, 0, 0, 1800);
+      "att_order_a2": t = att_test_order::new(e, name, "a2");
+      "att_order_rollback": t = att_test_order::new(e, name, "rollback");
+      "att_order_a5": t = att_test_order::new(e, name, "a5");
+      "att_order_own_append": t = att_test_order::new(e, name, "own_append");
+      "att_order_earlier_append": t = att_test_order::new(e, name, "earlier_append");
+      "att_order_fence": t = att_test_order::new(e, name, "fence");
       default: t = null;
     endcase
     return t;

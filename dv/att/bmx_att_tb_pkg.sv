@@ -29,6 +29,7 @@ package bmx_att_tb_pkg;
   `include "att_test_reset_first_cycle.svh"
   `include "att_test_perf.svh"
   `include "att_test_registers.svh"
+  `include "att_test_order.svh"
   `include "att_test_select.svh"
 
 endpackage
