@@ -107,6 +107,9 @@ measurements.
    * - ``att_reset_traffic``, ``att_reset_first_cycle``
      - Reset in mid-traffic, and an access on each port in the first cycle
        after reset
+   * - ``att_order_*``
+     - The ordering model's counterexamples and review cases A2 and A5
+       (Ordering model)
    * - ``att_latency``
      - The L = 64 job against its 1,800-cycle target
    * - ``att_decode_*_perf``, ``att_batch_perf``
@@ -117,10 +120,10 @@ opens when the RING_TAIL write is accepted and closes at the first cycle
 with ``irq`` high after the last completion record's write response.
 
 Not yet verified at the top level: AXI error responses on every read source
-and write (codes 0x10 to 0x1A), a page address past 2^48 (0x16), review cases
-A2, A3 and A5, and line, branch and cover point coverage of the attention
-RTL. The memory model's error injection is wired into the bench but no
-attention test uses it yet.
+and write other than the O write of ``att_order_a5`` (codes 0x10 to 0x1A), a
+page address past 2^48 (0x16), review case A3, and line, branch and cover
+point coverage of the attention RTL. Each ``att_order_*`` test runs on one
+seed.
 
 Ordering model
 --------------
@@ -150,8 +153,10 @@ buffers and the write buffer's size, and multi-beat bursts. It allows at most
 three reads in flight and one error per run, every job starts at S = 0, and
 one location per block stands for its appended position.
 
-With one rule removed at a time the model finds these counterexamples. Each
-is a top-level sequence still to be written, except where a test is named.
+With one rule removed at a time the model finds these counterexamples. The
+directed tests ``att_order_*`` run them at the top level against the engine
+with every rule in place, each under the cycle watchdog with 200-cycle reads
+and long write responses, and check that the rule holds.
 
 .. list-table::
    :header-rows: 1
@@ -162,24 +167,30 @@ is a top-level sequence still to be written, except where a test is named.
      - Job 0 with L = Lseq = 32, then job 1 rolled back to Lseq = L = 5 with
        append at position 4. The stream K0(0) K1(0) V0(0) A(1) K0(1) V1(0)
        hangs, because A(1) waits for job 0's record, which needs V1(0).
-       ``make model`` checks that this deadlock is found.
+       ``make model`` checks that this deadlock is found, and
+       ``att_order_a2`` runs the sequence (with L = Lseq = 64 for job 0).
    * - Write gate
      - Jobs 0 and 1 each read one block. Both O writes are issued, job 0's O
-       gets SLVERR, and job 1's O is already written.
+       gets SLVERR, and job 1's O is already written. ``att_order_a5``
    * - Write gate and append source gate
      - Job 0 reads block 0 and job 1 appends into block 0. Job 1's append
        lands before job 0's K0 returns, so job 0 reads the new token.
+       ``att_order_rollback`` (job 0's reads of those rows 600 cycles late)
    * - Gate opened when the record is issued
      - As above, with job 0's record write failing (fatal) after job 1's
        append is issued.
    * - Append source gate
      - Job 1's append data waits at the head of the write stream for job 0's
        record, with job 0's O behind it, and the engine hangs.
+       ``att_order_rollback``
    * - Own-append hold
      - Job 0 with L = Lseq ≤ 16 appends T = 1 in block 0 and reads K0 before
        the append write's response, seeing the old value.
+       ``att_order_own_append``
    * - Earlier-append hold
      - Job 0 (L = 16, Lseq = 20) appends position 19 past its slice. Job 1
        (L = 32) reads K1 while job 0's append is still in the write stream.
+       ``att_order_earlier_append``
    * - Fence
      - Job 1 with the fence bit reads before job 0's O has landed.
+       ``att_order_fence`` (job 1 takes job 0's O rows as its Q)

@@ -248,8 +248,9 @@ that are not yet verified at the top level (README, Known issues).
        and a read held by an ordering rule never holds back a read of an
        earlier job.
      - ``make model``: ``bmx_att_order`` holds with the rule and finds this
-       deadlock without it. The top-level sequence under the cycle watchdog
-       waits for append at the top level.
+       deadlock without it. ``att_order_a2`` runs the sequence at the top
+       level under the cycle watchdog (job j with L = Lseq = 64, then job
+       j + 1 on the same pages rolled back to L = Lseq = 5 with append).
    * - A3
      - In partial mode a row can see no position in the whole job (causal,
        T = 8, G = 2, Lseq = 4,100, S = 4,096, L = 4), and its O came from
@@ -278,9 +279,11 @@ that are not yet verified at the top level (README, Known issues).
      - medium
      - A job's writes, and its append source reads, start only after the
        previous job's record has its OKAY response.
-     - ``make model`` (the model finds the case with the gate removed). The
-       top-level test with SLVERR on job j's first O burst waits for the
-       error tests of the attention engine.
+     - ``make model`` (the model finds the case with the gate removed), and
+       ``att_order_a5``: SLVERR on job j's first O burst while job j + 1
+       appends over rows that job j reads. Job j gets code 0x18, job j + 1
+       writes nothing and the cache rows stay unchanged until the resume,
+       after which job j + 1 completes.
    * - A6
      - At D = 64 E4M3 in the vLLM layout a K or V row is a 2-beat burst, so
        64 read bursts in flight cover only 128 of the 200 beats that

@@ -297,9 +297,10 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   the earlier record). The assertion or the walker's job hand-over must be
   changed, and the test stands in the known-issues list until then.
 - These features are built in the RTL but not yet verified at the top
-  level: AXI error responses on every read source and write (codes 0x10 to
-  0x1A), a page address past 2^48 (0x16), the review sequences A2, A3 and A5
-  and the ordering model's other counterexamples as top-level tests.
+  level: AXI error responses on every read source and write other than an
+  O write (codes 0x10 to 0x1A), a page address past 2^48 (0x16), and review
+  case A3 (an unseen row in partial mode after a job that leaves large
+  values in the accumulator).
 - An infinite Q element against a finite K element so small that its block
   floating point integer is 0 gives a NaN score, where the specification
   gives ±inf, because the ring read port carries no zero flag per element.
