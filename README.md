@@ -236,8 +236,8 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   synthesis fails in the AXI master (−26 ps), the epilogue (−12 ps, scale and
   bias RAM pins driven from `rw_data`) and the eight row units (−1 ps,
   accumulator RAM pins driven from `collect_reg`), because the RAM macros ask
-  50 ps of hold. These runs used a minimum port delay of 0 ps, before the
-  150 ps hold split of the port budget. The flow repairs hold after clock
+  50 ps of hold. These runs used a minimum port delay of 0 ps from the ideal
+  clock edge. The flow repairs hold after clock
   tree synthesis, which `make place` does not run. The scratchpad's global
   placement did not reach its congestion target and 161 of its pins exceed
   the maximum slew after detailed placement, so its routing is a risk. The figures and paths are in
