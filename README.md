@@ -175,9 +175,10 @@ out at 4 × 4 with its cell, and the row accumulate units, laid out at eight
 rows and as one row unit with its macro. The tools are Verilator 5.052,
 slang 11, Verible, Yosys 0.69 with eqy, SymbiYosys and abc, ccache (Debian
 package, which `.ci/run` installs) and Python 3 with NumPy and ml-dtypes. A
-full `.ci/run` took 1,856 s on an 8-core machine before the attention engine
-was added (lint 56 s, elab 60 s, test 1,050 s, coverage 7 s, formal 53 s,
-mutants 630 s).
+full `.ci/run` with both engines took 4,496 s on an 8-core machine that
+three layout runs shared (lint 76 s, elab 121 s, test 2,028 s, coverage 8 s,
+formal 79 s, mutants 2,184 s). Before the attention engine was added it took
+1,856 s on the same machine with nothing beside it.
 
 ## Measured results
 
