@@ -86,8 +86,11 @@ mutants:
 model:
 	model/run.sh $(BUILD)/model
 
+# SYNTH_TOP=bmx_att_top for the attention engine
+SYNTH_TOP ?= bmx_top
+
 synth:
-	syn/synth.sh $(BUILD)/synth
+	SYNTH_TOP=$(SYNTH_TOP) syn/synth.sh $(BUILD)/synth/$(SYNTH_TOP)
 
 # one unit through the flow's global placement, for example
 # make place UNIT=bmx_seq

@@ -7,7 +7,18 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
-export VERILOG_FILES = $(addprefix $(BMX_ROOT)/,$(shell cat $(BMX_ROOT)/rtl/bmx.f))
+# attention units come from their own file list; bmx_att_axi is the shared
+# AXI master at the attention engine's 128 read bursts
+FILE_LIST = bmx.f
+ifneq ($(filter bmx_att_%,$(UNIT)),)
+FILE_LIST = bmx_att.f
+endif
+ifeq ($(UNIT),bmx_att_axi)
+export DESIGN_NAME = bmx_axi
+export VERILOG_TOP_PARAMS = RD_BURSTS_PER_ID 8
+endif
+
+export VERILOG_FILES = $(addprefix $(BMX_ROOT)/,$(shell cat $(BMX_ROOT)/rtl/$(FILE_LIST)))
 export VERILOG_INCLUDE_DIRS = $(BMX_ROOT)/rtl/include
 export VERILOG_DEFINES = -DBMX_ASAP7_MACROS
 export SDC_FILE = $(BMX_ROOT)/syn/bmx.sdc

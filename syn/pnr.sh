@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # make pnr UNIT=<unit>: the stock flow through clock tree, routing and the
 # final report for each unit named, the routed checks of syn/pnr_report.tcl,
-# the reset check of the routed netlist and one top-level test with it
+# the reset check of the routed netlist and one top-level test with it, or
+# its unit testbench for a unit laid out at a reduced size
 set -euo pipefail
 
 [ $# -ge 1 ] || { echo "pnr: no unit named" >&2; exit 1; }
@@ -75,10 +76,22 @@ for unit in "$@"; do
 
   netlist=$work/results/asap7/$unit/base/6_final.v
   dv/gate/run_gate.sh "$unit" "$netlist" "$build/gate/$unit.routed" || status=1
-  # shellcheck disable=SC2086
-  dv/gate/run_top.sh "$unit" "$netlist" $top_test "$build/gate/$unit.top" || {
-    echo "pnr: $unit fails: top-level test $top_test with the routed netlist" >&2
-    status=1
-  }
+  # the array and the row units are laid out at a reduced size, which the
+  # full-size top cannot take, so their netlists run in their unit benches
+  case $unit in
+    bmx_array | bmx_racc)
+      dv/gate/run_unit_gate.sh "$unit" "$netlist" "$build/gate/$unit.unit" || {
+        echo "pnr: $unit fails: unit testbench with the routed netlist" >&2
+        status=1
+      }
+      ;;
+    *)
+      # shellcheck disable=SC2086
+      dv/gate/run_top.sh "$unit" "$netlist" $top_test "$build/gate/$unit.top" || {
+        echo "pnr: $unit fails: top-level test $top_test with the routed netlist" >&2
+        status=1
+      }
+      ;;
+  esac
 done
 exit $status

@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
-# make synth: full-size hierarchical synthesis with the flow's own yosys
-# script and config.mk, then opensta at the slow corner
+# make synth: full-size hierarchical synthesis of SYNTH_TOP (bmx_top or
+# bmx_att_top) with the flow's own yosys script and config.mk, then opensta at
+# the slow corner
 set -euo pipefail
 
 out=$(realpath -m "${1:-build/synth}")
+top=${SYNTH_TOP:-bmx_top}
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
 for tool in yosys slang sta make python3; do
   command -v $tool >/dev/null || { echo "synth: $tool not found" >&2; exit 1; }
@@ -13,12 +15,12 @@ mkdir -p "$out"
 
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk")
 
-# every repeated unit that the top black-boxes is synthesized once on its own,
-# so that its instances share one netlist
-repeated=$("${flow[@]}" UNIT=bmx_top WORK_HOME="$out/bmx_top" print-SYNTH_BLACKBOXES \
-  | sed -n 's/^SYNTH_BLACKBOXES: //p')
-[ -n "$repeated" ] || { echo "synth: no black boxes for bmx_top" >&2; exit 1; }
-parts="$repeated bmx_top"
+# every repeated unit that the matrix top black-boxes is synthesized once on
+# its own, so that its instances share one netlist; the attention top has none
+repeated=$("${flow[@]}" UNIT="$top" WORK_HOME="$out/$top" print-SYNTH_BLACKBOXES \
+  | sed -n 's/^SYNTH_BLACKBOXES: *//p')
+[ -n "$repeated" ] || [ "$top" != bmx_top ] || { echo "synth: no black boxes for bmx_top" >&2; exit 1; }
+parts="$repeated $top"
 for part in $parts; do
   work=$out/$part
   results=$work/results/asap7/$part/base
@@ -33,7 +35,7 @@ netlist() {
 }
 
 # slow corner libraries, as the flow reads them
-libs=$("${flow[@]}" UNIT=bmx_top WORK_HOME="$out/bmx_top" print-WC_LIB_FILES \
+libs=$("${flow[@]}" UNIT="$top" WORK_HOME="$out/$top" print-WC_LIB_FILES \
   | sed -n 's/^WC_LIB_FILES: //p')
 [ -n "$libs" ] || { echo "synth: no slow corner libraries" >&2; exit 1; }
 for file in $libs; do
@@ -48,14 +50,19 @@ free=$(awk '/^MemAvailable:/ {print $2}' /proc/meminfo)
   { echo "synth: $((free / 1024)) MiB available, opensta needs about 9 GiB" >&2; exit 1; }
 
 rm -f "$out"/{cells,units,tns,unit_paths,worst_paths}.txt "$out/sta.log" "$out/sta.time"
-python3 syn/strip_params.py "$(netlist bmx_top)" "$out/bmx_top.joined.v" $repeated \
-  >"$out/strip.log"
 netlists=""
-for part in $repeated; do
-  netlists="$netlists $(netlist $part)"
-done
-SYNTH_OUT=$out SYNTH_TOP=bmx_top SYNTH_REPEATED=$repeated SYNTH_LIBS=$libs \
-  SYNTH_NETLISTS="$netlists $out/bmx_top.joined.v" \
+if [ -n "$repeated" ]; then
+  python3 syn/strip_params.py "$(netlist "$top")" "$out/$top.joined.v" $repeated \
+    >"$out/strip.log"
+  for part in $repeated; do
+    netlists="$netlists $(netlist $part)"
+  done
+  netlists="$netlists $out/$top.joined.v"
+else
+  netlists=$(netlist "$top")
+fi
+SYNTH_OUT=$out SYNTH_TOP=$top SYNTH_REPEATED=$repeated SYNTH_LIBS=$libs \
+  SYNTH_NETLISTS="$netlists" \
   /usr/bin/time -v -o "$out/sta.time" sta -no_init -no_splash -exit syn/sta.tcl \
   >"$out/sta.log" 2>&1 || { tail -20 "$out/sta.log" >&2; exit 1; }
 

@@ -23,10 +23,15 @@ module tb_bmx_array #(
 
   always #1 clk = ~clk;
 
+  // a netlist laid out at reduced size has its shape built in
+`ifdef BMX_GATE_NETLIST
+  bmx_array u_dut (
+`else
   bmx_array #(
       .ROWS(ROWS),
       .COLS(COLS)
   ) u_dut (
+`endif
       .clk       (clk),
       .rst_n     (rst_n),
       .arr_a_code(arr_a_code),

@@ -1,9 +1,10 @@
 `include "bmx_defs.vh"
 
-module tb_racc;
+module tb_racc #(
+    parameter int ROWS = `BMX_ROWS
+);
   import racc_model_pkg::*;
 
-  localparam int ROWS = `BMX_ROWS;
   localparam int COLS = `BMX_COLS;
   localparam int LAT = `BMX_ARRAY_LAT;
   localparam int SLOTS = `BMX_SLOTS;
@@ -45,9 +46,14 @@ module tb_racc;
   logic ep_last;
   logic racc_idle;
 
+  // a netlist laid out at reduced size has its row count built in
+`ifdef BMX_GATE_NETLIST
+  bmx_racc dut (
+`else
   bmx_racc #(
       .ROWS(ROWS)
   ) dut (
+`endif
       .clk       (clk),
       .rst_n     (rst_n),
       .poison    (poison),
@@ -491,7 +497,7 @@ module tb_racc;
     int bn;
     fmt = 2'($urandom_range(3));
     bn  = pct(80) ? $urandom_range(4, 1) : $urandom_range(8, 5);
-    run_block(2'(index % 4), fmt, bn, $urandom_range(3, 1), pct(70) ? 32 : $urandom_range(32, 1));
+    run_block(2'(index % 4), fmt, bn, $urandom_range(3, 1), pct(70) ? ROWS : $urandom_range(ROWS, 1));
   endtask
 
   task automatic wait_idle();
@@ -585,8 +591,8 @@ module tb_racc;
       if (test_name == "poison" && b == blocks / 2) begin
         // poison a job with groups in flight, then flush once idle
         wait_idle();
-        run_block(2'd1, 2'($urandom_range(3)), 3, 2, 32, 1'b1);
-        run_block(2'd2, 2'd1, 2, 1, 32);
+        run_block(2'd1, 2'($urandom_range(3)), 3, 2, ROWS, 1'b1);
+        run_block(2'd2, 2'd1, 2, 1, ROWS);
         wait_idle();
         step();
         flush = 1'b1;
