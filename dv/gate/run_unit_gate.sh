@@ -38,7 +38,8 @@ case $unit in
     ;;
   bmx_row_acc)
     top=tb_racc tests="basic random edges stall poison reset"
-    sources="-GROWS=8 dv/unit/racc/racc_model_pkg.sv dv/unit/racc/tb_racc.sv $racc_rtl $gates"
+    sources="-GROWS=8 -DBMX_GATE_ROW_UNIT dv/unit/racc/racc_model_pkg.sv dv/unit/racc/tb_racc.sv
+      $racc_rtl $gates"
     ;;
   *)
     echo "unit gate: no unit bench for $unit" >&2

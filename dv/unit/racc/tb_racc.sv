@@ -97,12 +97,31 @@ module tb_racc #(
   logic [1:0] mon_job[ROWS];
   logic [255:0] mon_data[ROWS];
 
+`ifdef BMX_GATE_NETLIST
+  // a netlist of the whole unit has no registers to watch, so the
+  // accumulator is checked through the drain alone
+  for (genvar i = 0; i < ROWS; i++) begin : g_mon
+    assign mon_write[i] = 1'b0;
+    assign mon_addr[i]  = '0;
+    assign mon_job[i]   = '0;
+    assign mon_data[i]  = '0;
+  end
+`elsif BMX_GATE_ROW_UNIT
+  // a row unit netlist keeps its macro wrapper, whose write port is watched
+  for (genvar i = 0; i < ROWS; i++) begin : g_mon
+    assign mon_write[i] = dut.g_row[i].u_unit.u_ram.en && dut.g_row[i].u_unit.u_ram.we;
+    assign mon_addr[i]  = dut.g_row[i].u_unit.u_ram.addr;
+    assign mon_job[i]   = '0;
+    assign mon_data[i]  = dut.g_row[i].u_unit.u_ram.wdata;
+  end
+`else
   for (genvar i = 0; i < ROWS; i++) begin : g_mon
     assign mon_write[i] = dut.g_row[i].u_unit.rmw_write;
     assign mon_addr[i]  = dut.g_row[i].u_unit.write_addr_reg;
     assign mon_job[i]   = dut.g_row[i].u_unit.write_job_reg;
     assign mon_data[i]  = dut.g_row[i].u_unit.collect_reg;
   end
+`endif
 
   typedef struct {
     bit [5:0]   addr;
@@ -215,7 +234,9 @@ module tb_racc #(
       if (mon_write[i]) check_write(i);
     end
     if (ep_valid && ep_ready) check_word();
+`ifndef BMX_GATE_NETLIST
     if ((|dut.u_drain.drain_read_reg) && (|mon_write)) overlap_cycles++;
+`endif
     if (dr_done) begin
       drains_done++;
       if (done_slot0.size() == 0) begin
@@ -614,10 +635,12 @@ module tb_racc #(
     end
     wait_idle();
 
+`ifndef BMX_GATE_NETLIST
     for (int i = 0; i < ROWS; i++) begin
       if (expect_writes[i].size() != 0)
         fail($sformatf("row %0d missed %0d writes", i, expect_writes[i].size()));
     end
+`endif
     if (drain_words.size() != 0) fail($sformatf("%0d drains not delivered", drain_words.size()));
 
     $display(
