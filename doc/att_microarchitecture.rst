@@ -452,6 +452,16 @@ appended position, no block of the job is opened until its own bit is clear,
 and no K or V block is opened while another tag's bit is set. The V block
 ahead of the first held K block waits as well, because the order is fixed.
 
+The bit is set when the walker starts the job, ahead of the job's write gate.
+A job ends in the walker once its last read is in the request register, so
+that read can still wait for the read port when the next job starts and sets
+its bit. This is allowed: the next job's write gate opens only after the
+previous job's good record, which follows all of its reads. The bound
+checker states the rule in that form. A K or V read of a tag is issued only
+while the bits of earlier tags are clear and the write gates of later tags
+are shut. ``att_order_held_read`` holds the last read of a job in the
+request register while an appending job starts.
+
 A request register, loaded when it is empty, taken or of a poisoned tag,
 drives ``rq_*``, with precedence to table reads, append sources, Q rows, and
 K and V last. The first three are few, so K and V keep one read per cycle.

@@ -22,10 +22,12 @@ class att_test_order extends att_test_base;
 
   function att_job make(kv_format_e format, bit out_bf16, int unsigned heads, int unsigned tokens,
                         int unsigned lseq, int unsigned start, int unsigned length, bit append,
-                        att_sequence share = null);
+                        att_sequence share = null, bit [1:0] d_code = 1,
+                        int unsigned token_pad = 0);
     att_job j;
-    j = e.builder.create(format, out_bf16, heads, tokens, lseq, start, length);
+    j = e.builder.create(format, out_bf16, heads, tokens, lseq, start, length, d_code);
     j.append = append;
+    j.token_pad = token_pad;
     e.builder.place(j, share);
     tb_info(j.describe());
     return j;
@@ -53,6 +55,7 @@ class att_test_order extends att_test_base;
       "own_append": own_append();
       "earlier_append": earlier_append();
       "fence": fence();
+      "held_read": held_read();
       default: tb_error($sformatf("unknown ordering case %s", kind));
     endcase
   endtask
@@ -141,6 +144,38 @@ class att_test_order extends att_test_base;
     e.memory.clear_errors();
     e.write_reg(REG_CTRL, 32'h3);
     e.wait_done(300_000);
+  endtask
+
+  // job j's last read, V of position 63, waits in the request register while job j + 1, which
+  // appends position 63, starts in the walker. Every K and V row is a 16-beat read of its own,
+  // 3,000 cycles late, so they fill the 128 reads in flight, and the table and Q reads come
+  // back 150 cycles apart, so the walker's last read of job j waits out one of those gaps.
+  task held_read();
+    att_job jobs[$];
+    att_job first;
+    att_job second;
+    e.memory.read_latency = 1000;
+    e.memory.read_jitter = 0;
+    e.memory.interleave = 0;
+    e.memory.write_latency = 150;
+    e.memory.set_ready_stall(0);
+    first = make(KV_BF16, 0, 8, 1, 64, 0, 64, 0, null, 2, 1);
+    second = make(KV_BF16, 0, 2, 1, 64, 0, 64, 1, sequence_of(first), 2);
+    second.causal = 1;
+    for (int unsigned r = 0; r < first.rows(); r++) begin
+      longint unsigned row;
+      row = first.q_row_address(r);
+      e.memory.add_slow(row, row + 2 * first.dim() - 1, 150 * r);
+    end
+    for (int unsigned t = 0; t < 64; t++)
+    for (int is_v = 0; is_v < 2; is_v++) begin
+      longint unsigned row;
+      row = sequence_of(first).row_address(is_v, t);
+      e.memory.add_slow(row, row + first.row_bytes() - 1, 3000);
+    end
+    jobs.push_back(first);
+    jobs.push_back(second);
+    run_jobs(jobs);
   endtask
 
   // one job appends inside its only block and must read the row back only

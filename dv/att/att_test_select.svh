@@ -36,6 +36,7 @@ class att_test_select;
       "att_order_own_append": t = att_test_order::new(e, name, "own_append");
       "att_order_earlier_append": t = att_test_order::new(e, name, "earlier_append");
       "att_order_fence": t = att_test_order::new(e, name, "fence");
+      "att_order_held_read": t = att_test_order::new(e, name, "held_read");
       default: t = null;
     endcase
     return t;

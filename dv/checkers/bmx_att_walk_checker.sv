@@ -147,9 +147,28 @@ module bmx_att_walk_checker (
                    (rq_dest_addr == 12'd0) || (rq_dest_addr == 12'd16));
   a_kv_after_appends :
   assert property (u_kv.open |-> !hold_all);
+
+  // a later job's append bit is set when the walker starts it, while the last read of this job
+  // may still wait in the request register, so of a later job only the write gate must be shut
+  logic kv_fire;
+  logic [`BMX_JOBS-1:0] later_jobs;
+
+  assign kv_fire = rq_fire && ((rq_dest == `BMX_ATT_DEST_K) || (rq_dest == `BMX_ATT_DEST_V));
+
+  always_comb begin
+    later_jobs = '0;
+    for (int age = 1; age < `BMX_JOBS; age++) begin
+      if (`BMX_JOB_W'(age) <= `BMX_JOB_W'(job_tag - rq_job)) begin
+        later_jobs[`BMX_JOB_W'(rq_job+`BMX_JOB_W'(age))] = 1'b1;
+      end
+    end
+  end
+
   a_kv_after_earlier_appends :
-  assert property (rq_fire && ((rq_dest == `BMX_ATT_DEST_K) || (rq_dest == `BMX_ATT_DEST_V)) |->
-                   ((append_open_reg & ~(`BMX_JOBS'(1) << rq_job)) == '0));
+  assert property (kv_fire |->
+                   ((append_open_reg & ~(`BMX_JOBS'(1) << rq_job) & ~later_jobs) == '0));
+  a_kv_before_later_writes :
+  assert property (kv_fire |-> ((write_open & later_jobs) == '0));
 
   // every read of a job is issued before the first read of the next one; tags come in turn
   logic [`BMX_JOB_W-1:0] last_job;
@@ -306,6 +325,8 @@ module bmx_att_walk_checker (
   cover property (u_append.second_go);
   c_append_hold :
   cover property (u_kv.run_reg && u_kv.sel_more && u_kv.sel_held);
+  c_kv_behind_later_append :
+  cover property (kv_fire && ((append_open_reg & later_jobs) != '0));
   c_walk_same_cycle :
   cover property (walk_valid && ctx_valid && (walk_ctx == ctx_ctx));
 

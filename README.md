@@ -298,12 +298,6 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   output unit takes 139 of them from the last accumulator update to its
   last beat, and the value unit's last pass about 150 after the last
   statistics. No latency work has been done yet.
-- `att_random_append` fails on the walker checker's assertion that no K or
-  V read is issued while another job's append is open. It fires when a later
-  job's append opens while an earlier job's last read still waits for the
-  read port, which the ordering rules allow (the later job's writes wait for
-  the earlier record). The assertion or the walker's job hand-over must be
-  changed, and the test stands in the known-issues list until then.
 - These features are built in the RTL but not yet verified at the top
   level: AXI error responses on every read source and write other than an
   O write (codes 0x10 to 0x1A), a page address past 2^48 (0x16), and review
