@@ -385,11 +385,32 @@ at 0. An abort also clears the count of owed records and sends no done.
 Page walker
 -----------
 
-``bmx_att_walk`` holds the job control, Q rows and request register, with
-the job constants in ``bmx_att_walk_job``, the table in
-``bmx_att_walk_table``, the page pipeline in ``bmx_att_walk_page``, the
-streams and slots in ``bmx_att_walk_kv`` and the append sources in
-``bmx_att_walk_append``. A job's fields are copied one cycle after its take,
+``bmx_att_walk`` holds the job control, the append bits and the page error
+pulse, and connects its stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``bmx_att_walk_job``
+     - Descriptor fields and job constants
+   * - ``bmx_att_walk_table``
+     - Block-table reads and queue
+   * - ``bmx_att_walk_page``
+     - Page address pipeline and its 2^48 check
+   * - ``bmx_att_walk_kv``
+     - K and V streams, page FIFO, slots and block announcements
+   * - ``bmx_att_walk_q``
+     - Q row addresses
+   * - ``bmx_att_walk_append``
+     - Append source reads and cache addresses
+   * - ``bmx_att_walk_issue``
+     - Request register and its precedence
+   * - ``bmx_att_walk_land``
+     - Reads outstanding per tag, the commit delay and the Q row count
+
+A job's fields are copied one cycle after its take,
 because the sequencer can broadcast a context in the cycle it offers the job.
 Six setup cycles follow, with each addition wider than 24 bits split over
 two. They form the skip (S mod P)·token stride, the page span
@@ -474,6 +495,20 @@ the V stream leaves its page. A slot is reopened only after it is freed,
 which follows its announcement and so all of its completions. The skip is
 added to the streams' copy of the first page only, so the append source sees
 the page address alone.
+
+The Q rows, the request register and the completion side were moved out of
+``bmx_att_walk`` into ``bmx_att_walk_q``, ``bmx_att_walk_issue`` and
+``bmx_att_walk_land`` with no change of function. The split was proved
+equivalent to the single module it replaced with Yosys. Each version is read
+with ``read_slang`` (top ``bmx_att_walk``, with ``bmx_ram_1r1w``,
+``bmx_host_mul`` and ``bmx_fifo``) and prepared with ``proc``, ``flatten``,
+``memory -nomap``, ``memory_map`` and ``opt_clean``. The moved registers of
+the split version are renamed to their old names (``u_q.high_reg`` to
+``q_high_reg``, for example), and the proof runs ``equiv_make``,
+``equiv_struct``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and
+``equiv_status -assert``. All 22,472 ``$equiv`` cells are proven. The same
+script, with Q rows given precedence over append sources in the request
+register, leaves ``q_take`` unproven and fails.
 
 KV buffer
 ---------

@@ -51,7 +51,10 @@ rtl/bmx_att_softmax_sum.v
 rtl/bmx_att_top.v
 rtl/bmx_att_walk.v
 rtl/bmx_att_walk_append.v
+rtl/bmx_att_walk_issue.v
 rtl/bmx_att_walk_job.v
 rtl/bmx_att_walk_kv.v
+rtl/bmx_att_walk_land.v
 rtl/bmx_att_walk_page.v
+rtl/bmx_att_walk_q.v
 rtl/bmx_att_walk_table.v

@@ -79,7 +79,6 @@ module bmx_att_walk (
 );
 
   localparam ADDR_W = `BMX_ADDR_W;
-  localparam HALF_W = ADDR_W / 2;
   localparam STRIDE_W = `BMX_STRIDE_W;
   localparam JOB_W = `BMX_JOB_W;
   localparam JOBS = `BMX_JOBS;
@@ -97,10 +96,6 @@ module bmx_att_walk (
   localparam P_W = `BMX_ATT_P_CODE_W;
   localparam TAB_W = BLOCK_W + P_W + 1;
   localparam SETUP = 6;
-  localparam COMMIT = `BMX_ATT_KV_COMMIT;
-  localparam OUT_W = 9;
-  localparam [DEST_W-1:0] DEST_FIRST = `BMX_ATT_DEST_TABLE;
-  localparam [DEST_W-1:0] DEST_LAST = `BMX_ATT_DEST_APPEND;
 
   // poison and the write gate through registers, to keep them off the request path
   reg [JOBS-1:0] poison_reg;
@@ -406,86 +401,29 @@ module bmx_att_walk (
       .kv_idle        (kv_idle)
   );
 
-  // query rows, token-major, each at Q base + g * head stride + tau * token stride
-  reg q_active_reg;
-  reg [ROW_W:0] q_g_reg;
-  reg [ROW_W:0] q_tau_reg;
-  reg [ROW_W-1:0] q_row_reg;
-  reg [HALF_W-1:0] q_low_reg;
-  reg [HALF_W-1:0] q_high_reg;
-  reg q_owed_reg;
-  reg [HALF_W-1:0] q_tau_low_reg;
-  reg [HALF_W-1:0] q_tau_high_reg;
-  reg q_tau_owed_reg;
-
+  // query rows
+  wire q_offer;
   wire q_take;
-  wire q_head_last = (q_g_reg == job_g - 1'b1);
-  wire q_last = q_head_last && (q_tau_reg == job_t - 1'b1);
-  wire [HALF_W:0] q_head_sum = {1'b0, q_low_reg} + {1'b0, job_q_head[HALF_W-1:0]};
-  wire [HALF_W:0] q_token_sum = {1'b0, q_tau_low_reg} + {1'b0, job_q_token[HALF_W-1:0]};
-  wire [HALF_W-1:0] q_head_high = q_high_reg +
-      {{(ADDR_W - STRIDE_W) {1'b0}}, job_q_head[STRIDE_W-1:HALF_W]} +
-      {{(HALF_W - 1) {1'b0}}, q_owed_reg};
-  wire [HALF_W-1:0] q_token_high = q_tau_high_reg +
-      {{(ADDR_W - STRIDE_W) {1'b0}}, job_q_token[STRIDE_W-1:HALF_W]} +
-      {{(HALF_W - 1) {1'b0}}, q_tau_owed_reg};
+  wire [ADDR_W-1:0] q_addr;
+  wire [DEST_ADDR_W-1:0] q_dest_addr;
 
-  always @(posedge clk) begin
-    if (!rst_n || finish) begin
-      q_active_reg <= 1'b0;
-    end else if (start) begin
-      q_active_reg <= 1'b1;
-    end else if (q_take && q_last) begin
-      q_active_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || start) begin
-      q_g_reg   <= {(ROW_W + 1) {1'b0}};
-      q_tau_reg <= {(ROW_W + 1) {1'b0}};
-      q_row_reg <= {ROW_W{1'b0}};
-    end else if (q_take) begin
-      q_row_reg <= q_row_reg + 1'b1;
-      if (q_head_last) begin
-        q_g_reg   <= {(ROW_W + 1) {1'b0}};
-        q_tau_reg <= q_tau_reg + 1'b1;
-      end else begin
-        q_g_reg <= q_g_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (start) begin
-      q_low_reg      <= job_q[HALF_W-1:0];
-      q_high_reg     <= job_q[ADDR_W-1:HALF_W];
-      q_owed_reg     <= 1'b0;
-      q_tau_low_reg  <= job_q[HALF_W-1:0];
-      q_tau_high_reg <= job_q[ADDR_W-1:HALF_W];
-      q_tau_owed_reg <= 1'b0;
-    end else if (q_take) begin
-      if (q_head_last) begin
-        q_low_reg      <= q_token_sum[HALF_W-1:0];
-        q_high_reg     <= q_token_high;
-        q_owed_reg     <= q_token_sum[HALF_W];
-        q_tau_low_reg  <= q_token_sum[HALF_W-1:0];
-        q_tau_high_reg <= q_token_high;
-        q_tau_owed_reg <= q_token_sum[HALF_W];
-      end else begin
-        q_low_reg  <= q_head_sum[HALF_W-1:0];
-        q_high_reg <= q_head_high;
-        q_owed_reg <= q_head_sum[HALF_W];
-      end
-    end
-  end
-
-  wire q_offer = q_active_reg;
-  wire [ADDR_W-1:0] q_addr = {q_high_reg + {{(HALF_W - 1) {1'b0}}, q_owed_reg}, q_low_reg};
-  wire [DEST_ADDR_W-1:0] q_dest_addr = {
-    {(DEST_ADDR_W - CTX_W - ROW_W - BLOCK_W) {1'b0}}, job_ctx, q_row_reg, {BLOCK_W{1'b0}}
-  };
-  assign q_done = !q_active_reg;
+  bmx_att_walk_q u_q (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .kill           (finish),
+      .start          (start),
+      .ctx            (job_ctx),
+      .heads          (job_g),
+      .tokens         (job_t),
+      .q_base         (job_q),
+      .head_stride    (job_q_head),
+      .token_stride   (job_q_token),
+      .offer_valid    (q_offer),
+      .offer_take     (q_take),
+      .offer_addr     (q_addr),
+      .offer_dest_addr(q_dest_addr),
+      .done           (q_done)
+  );
 
   // append: source reads into the staging rows and the cache address of each row
   wire ap_offer;
@@ -554,154 +492,68 @@ module bmx_att_walk (
   assign hold_all  = |(append_open_reg & ~job_onehot);
   assign hold_tail = append_in_slice && append_open_reg[job_tag];
 
-  // request register: table reads first, then append sources, Q, and K and V
-  reg out_valid_reg;
-  reg [ADDR_W-1:0] out_addr_reg;
-  reg [BYTES_W-1:0] out_bytes_reg;
-  reg [JOB_W-1:0] out_job_reg;
-  reg [DEST_W-1:0] out_dest_reg;
-  reg [DEST_ADDR_W-1:0] out_dest_addr_reg;
+  // request register
+  bmx_att_walk_issue u_issue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .kill            (kill),
+      .poison          (poison_reg),
+      .job             (job_tag),
+      .table_valid     (tb_offer),
+      .table_take      (tb_take),
+      .table_addr      (tb_addr),
+      .table_bytes     (tb_bytes),
+      .table_dest_addr (tb_dest_addr),
+      .append_valid    (ap_offer),
+      .append_take     (ap_take),
+      .append_addr     (ap_addr),
+      .append_bytes    (ap_bytes),
+      .append_dest_addr(ap_dest_addr),
+      .q_valid         (q_offer),
+      .q_take          (q_take),
+      .q_addr          (q_addr),
+      .q_bytes         (q_bytes),
+      .q_dest_addr     (q_dest_addr),
+      .kv_valid        (kv_offer),
+      .kv_take         (kv_take),
+      .kv_addr         (kv_addr),
+      .kv_bytes        (kv_bytes),
+      .kv_dest         (kv_dest),
+      .kv_dest_addr    (kv_dest_addr),
+      .rq_valid        (rq_valid),
+      .rq_ready        (rq_ready),
+      .rq_addr         (rq_addr),
+      .rq_bytes        (rq_bytes),
+      .rq_job          (rq_job),
+      .rq_dest         (rq_dest),
+      .rq_dest_addr    (rq_dest_addr)
+  );
 
-  wire out_poisoned = poison_reg[out_job_reg];
-  wire out_free = !out_valid_reg || rq_ready || out_poisoned;
-  wire offer_open = out_free && !kill;
-  assign tb_take = offer_open && tb_offer;
-  assign ap_take = offer_open && !tb_offer && ap_offer;
-  assign q_take  = offer_open && !tb_offer && !ap_offer && q_offer;
-  assign kv_take = offer_open && !tb_offer && !ap_offer && !q_offer && kv_offer;
-  wire out_load = tb_take || ap_take || q_take || kv_take;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      out_valid_reg <= 1'b0;
-    end else if (out_free) begin
-      out_valid_reg <= out_load;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (out_load) begin
-      out_job_reg <= job_tag;
-      if (tb_take) begin
-        out_addr_reg      <= tb_addr;
-        out_bytes_reg     <= tb_bytes;
-        out_dest_reg      <= `BMX_ATT_DEST_TABLE;
-        out_dest_addr_reg <= tb_dest_addr;
-      end else if (ap_take) begin
-        out_addr_reg      <= ap_addr;
-        out_bytes_reg     <= ap_bytes;
-        out_dest_reg      <= `BMX_ATT_DEST_APPEND;
-        out_dest_addr_reg <= ap_dest_addr;
-      end else if (q_take) begin
-        out_addr_reg      <= q_addr;
-        out_bytes_reg     <= q_bytes;
-        out_dest_reg      <= `BMX_ATT_DEST_Q;
-        out_dest_addr_reg <= q_dest_addr;
-      end else begin
-        out_addr_reg      <= kv_addr;
-        out_bytes_reg     <= kv_bytes;
-        out_dest_reg      <= kv_dest;
-        out_dest_addr_reg <= kv_dest_addr;
-      end
-    end
-  end
-
-  assign rq_valid = out_valid_reg && !out_poisoned;
-  assign rq_addr = out_addr_reg;
-  assign rq_bytes = out_bytes_reg;
-  assign rq_job = out_job_reg;
-  assign rq_dest = out_dest_reg;
-  assign rq_dest_addr = out_dest_addr_reg;
-
-  // reads outstanding per tag
-  reg [OUT_W-1:0] out_count_reg[0:JOBS-1];
+  // completions, reads outstanding and Q rows landed
   wire rq_fire = rq_valid && rq_ready;
-  wire rdone_mine = rdone_valid && (rdone_dest >= DEST_FIRST) && (rdone_dest <= DEST_LAST);
-  reg [JOBS-1:0] tag_quiet;
+  wire land_idle;
 
-  genvar t;
-  generate
-    for (t = 0; t < JOBS; t = t + 1) begin : g_tag
-      wire issue = rq_fire && (rq_job == t);
-      wire retire = rdone_mine && (rdone_job == t);
-
-      always @(posedge clk) begin
-        if (!rst_n || flush) begin
-          out_count_reg[t] <= {OUT_W{1'b0}};
-        end else begin
-          out_count_reg[t] <= out_count_reg[t] + {{(OUT_W - 1) {1'b0}}, issue} -
-              {{(OUT_W - 1) {1'b0}}, retire};
-        end
-      end
-
-      always @(*) begin
-        tag_quiet[t] = poison_reg[t] || (out_count_reg[t] == {OUT_W{1'b0}});
-      end
-    end
-  endgenerate
-
-  // completions of ring and Q reads wait out the commit time before they count
-  reg [ COMMIT-1:0] late_valid_reg;
-  reg [ DEST_W-1:0] late_dest_reg  [0:COMMIT-1];
-  reg [RING_AW-1:0] late_addr_reg  [0:COMMIT-1];
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      late_valid_reg <= {COMMIT{1'b0}};
-    end else begin
-      late_valid_reg <= {late_valid_reg[COMMIT-2:0], rdone_mine};
-    end
-  end
-
-  always @(posedge clk) begin : late_shift
-    integer stage;
-    late_dest_reg[0] <= rdone_dest;
-    late_addr_reg[0] <= rdone_addr[RING_AW-1:0];
-    for (stage = 1; stage < COMMIT; stage = stage + 1) begin
-      late_dest_reg[stage] <= late_dest_reg[stage-1];
-      late_addr_reg[stage] <= late_addr_reg[stage-1];
-    end
-  end
-
-  wire late_valid = late_valid_reg[COMMIT-1];
-  wire [DEST_W-1:0] late_dest = late_dest_reg[COMMIT-1];
-  wire [RING_AW-1:0] late_addr = late_addr_reg[COMMIT-1];
-
-  assign done_valid = late_valid &&
-      ((late_dest == `BMX_ATT_DEST_K) || (late_dest == `BMX_ATT_DEST_V));
-  assign done_v = (late_dest == `BMX_ATT_DEST_V);
-  assign done_addr = late_addr;
-
-  // Q rows per context, announced once all have landed, unless the job is poisoned
-  reg [ROW_W:0] q_count_reg[0:CTXS-1];
-  reg qload_valid_reg;
-  reg [CTX_W-1:0] qload_ctx_reg;
-
-  wire q_landed = late_valid && (late_dest == `BMX_ATT_DEST_Q);
-  wire [CTX_W-1:0] q_landed_ctx = late_addr[ROW_W+BLOCK_W+:CTX_W];
-  wire [ROW_W:0] q_count_next = q_count_reg[q_landed_ctx] + 1'b1;
-  wire q_all = (q_count_next == ctx_rows[q_landed_ctx*(ROW_W+1)+:ROW_W+1]);
-
-  always @(posedge clk) begin : q_count_update
-    integer c;
-    if (!rst_n || flush) begin
-      for (c = 0; c < CTXS; c = c + 1) begin
-        q_count_reg[c] <= {(ROW_W + 1) {1'b0}};
-      end
-      qload_valid_reg <= 1'b0;
-    end else begin
-      qload_valid_reg <= q_landed && q_all && !poison_reg[ctx_tags[q_landed_ctx*JOB_W+:JOB_W]];
-      if (q_landed) begin
-        q_count_reg[q_landed_ctx] <= q_all ? {(ROW_W + 1) {1'b0}} : q_count_next;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (q_landed) begin
-      qload_ctx_reg <= q_landed_ctx;
-    end
-  end
+  bmx_att_walk_land u_land (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .poison     (poison_reg),
+      .ctx_rows   (ctx_rows),
+      .ctx_tags   (ctx_tags),
+      .rq_fire    (rq_fire),
+      .rq_job     (rq_job),
+      .rdone_valid(rdone_valid),
+      .rdone_dest (rdone_dest),
+      .rdone_addr (rdone_addr),
+      .rdone_job  (rdone_job),
+      .done_valid (done_valid),
+      .done_v     (done_v),
+      .done_addr  (done_addr),
+      .qload_valid(qload_valid),
+      .qload_ctx  (qload_ctx),
+      .idle       (land_idle)
+  );
 
   // page error pulse
   reg perr_valid_reg;
@@ -722,12 +574,9 @@ module bmx_att_walk (
   end
 
   assign walk_ready = rst_n && !active_reg;
-  assign qload_valid = qload_valid_reg;
-  assign qload_ctx = qload_ctx_reg;
   assign perr_valid = perr_valid_reg;
   assign perr_job = perr_job_reg;
-  assign walk_idle = !active_reg && !(out_valid_reg && !out_poisoned) && !(|late_valid_reg) &&
-      (&tag_quiet) && kv_idle && table_idle && !page_busy && ap_idle && !qload_valid_reg &&
-      !perr_valid_reg;
+  assign walk_idle = !active_reg && !rq_valid && land_idle && kv_idle && table_idle && !page_busy &&
+      ap_idle && !perr_valid_reg;
 
 endmodule

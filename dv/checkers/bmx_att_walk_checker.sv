@@ -58,9 +58,7 @@ module bmx_att_walk_checker (
     input logic                  drop,
     input logic                  perr_fire,
     input logic [ `BMX_JOBS-1:0] append_open_reg,
-    input logic                  hold_all,
-    input logic                  q_active_reg,
-    input logic [ `BMX_JOBS-1:0] tag_quiet
+    input logic                  hold_all
 );
 
   default clocking cb @(posedge clk);
@@ -294,13 +292,13 @@ module bmx_att_walk_checker (
   assert property (perr_fire |=> perr_valid && (perr_job == $past(job_tag)));
   a_no_read_after_perr :
   assert property (perr_fire |=> !(u_kv.offer_valid || u_table.offer_valid ||
-                                   u_append.offer_valid || q_active_reg));
+                                   u_append.offer_valid || u_q.active_reg));
 
   // idle means no job, no request and no read of a live job in flight
   a_idle_job :
   assert property (walk_idle |-> !active_reg && !(rq_valid));
   a_idle_reads :
-  assert property (walk_idle |-> (&tag_quiet));
+  assert property (walk_idle |-> (&u_land.tag_quiet));
 
   // covers
   c_coalesced :
