@@ -385,11 +385,32 @@ at 0. An abort also clears the count of owed records and sends no done.
 Page walker
 -----------
 
-``bmx_att_walk`` holds the job control, Q rows and request register, with
-the job constants in ``bmx_att_walk_job``, the table in
-``bmx_att_walk_table``, the page pipeline in ``bmx_att_walk_page``, the
-streams and slots in ``bmx_att_walk_kv`` and the append sources in
-``bmx_att_walk_append``. A job's fields are copied one cycle after its take,
+``bmx_att_walk`` holds the job control, the append bits and the page error
+pulse, and connects its stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``bmx_att_walk_job``
+     - Descriptor fields and job constants
+   * - ``bmx_att_walk_table``
+     - Block-table reads and queue
+   * - ``bmx_att_walk_page``
+     - Page address pipeline and its 2^48 check
+   * - ``bmx_att_walk_kv``
+     - K and V streams, page FIFO, slots and block announcements
+   * - ``bmx_att_walk_q``
+     - Q row addresses
+   * - ``bmx_att_walk_append``
+     - Append source reads and cache addresses
+   * - ``bmx_att_walk_issue``
+     - Request register and its precedence
+   * - ``bmx_att_walk_land``
+     - Reads outstanding per tag, the commit delay and the Q row count
+
+A job's fields are copied one cycle after its take,
 because the sequencer can broadcast a context in the cycle it offers the job.
 Six setup cycles follow, with each addition wider than 24 bits split over
 two. They form the skip (S mod P)·token stride, the page span
@@ -452,6 +473,16 @@ appended position, no block of the job is opened until its own bit is clear,
 and no K or V block is opened while another tag's bit is set. The V block
 ahead of the first held K block waits as well, because the order is fixed.
 
+The bit is set when the walker starts the job, ahead of the job's write gate.
+A job ends in the walker once its last read is in the request register, so
+that read can still wait for the read port when the next job starts and sets
+its bit. This is allowed: the next job's write gate opens only after the
+previous job's good record, which follows all of its reads. The bound
+checker states the rule in that form. A K or V read of a tag is issued only
+while the bits of earlier tags are clear and the write gates of later tags
+are shut. ``att_order_held_read`` holds the last read of a job in the
+request register while an appending job starts.
+
 A request register, loaded when it is empty, taken or of a poisoned tag,
 drives ``rq_*``, with precedence to table reads, append sources, Q rows, and
 K and V last. The first three are few, so K and V keep one read per cycle.
@@ -464,6 +495,20 @@ the V stream leaves its page. A slot is reopened only after it is freed,
 which follows its announcement and so all of its completions. The skip is
 added to the streams' copy of the first page only, so the append source sees
 the page address alone.
+
+The Q rows, the request register and the completion side were moved out of
+``bmx_att_walk`` into ``bmx_att_walk_q``, ``bmx_att_walk_issue`` and
+``bmx_att_walk_land`` with no change of function. The split was proved
+equivalent to the single module it replaced with Yosys. Each version is read
+with ``read_slang`` (top ``bmx_att_walk``, with ``bmx_ram_1r1w``,
+``bmx_host_mul`` and ``bmx_fifo``) and prepared with ``proc``, ``flatten``,
+``memory -nomap``, ``memory_map`` and ``opt_clean``. The moved registers of
+the split version are renamed to their old names (``u_q.high_reg`` to
+``q_high_reg``, for example), and the proof runs ``equiv_make``,
+``equiv_struct``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and
+``equiv_status -assert``. All 22,472 ``$equiv`` cells are proven. The same
+script, with Q rows given precedence over append sources in the request
+register, leaves ``q_take`` unproven and fails.
 
 KV buffer
 ---------
