@@ -435,7 +435,10 @@ positive. The engine produces one NaN, 0x7FC00000 (0x7FC0 in BF16).
    meets a zero in the same dimension, or when the products hold +inf and
    −inf. Otherwise, when the products hold infinities of one sign, s1 is
    that infinity. The multiplication by the softmax scale then follows IEEE
-   754, and s1 and s also overflow to infinity in rounding.
+   754, and s1 and s also overflow to infinity in rounding. A zero here is an
+   element whose value is ±0. A finite nonzero element whose block floating
+   point integer is 0 is not a zero, and the sign of its product with an
+   infinity comes from the sign bits of the two elements.
 2. A row is NaN when one of its visible scores is NaN or +inf, or when every
    score it sees is −inf. Every O element of a NaN row is NaN, and its
    statistics are (NaN, NaN).

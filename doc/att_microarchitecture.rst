@@ -252,11 +252,13 @@ Walker, KV buffer, score and value units
        and ``vrd_*`` alike
      - qk, pv to kv
      - Read dimensions 16·chunk to 16·chunk + 15 of one position of a slot
-   * - ``krd_sig[255:0]``, ``krd_exp[8:0]``, ``krd_class[31:0]``
+   * - ``krd_sig[255:0]``, ``krd_exp[8:0]``, ``krd_class[31:0]``,
+       ``krd_zero[15:0]``, ``krd_sign[15:0]``
      - kv to qk
      - Three cycles after the request: 16 signed integers aligned to xk
-       (element i in bits 16i+15:16i), xk as a signed number, and a 2-bit class
-       per element (0 finite, 1 +inf, 2 −inf, 3 NaN)
+       (element i in bits 16i+15:16i), xk as a signed number, a 2-bit class
+       per element (0 finite, 1 +inf, 2 −inf, 3 NaN), and per element whether
+       it is ±0 and its sign bit
    * - ``vrd_sig[255:0]``, ``vrd_exp[143:0]``, ``vrd_class[31:0]``
      - kv to pv
      - Three cycles after the request: 16 integers, each aligned to its own
@@ -496,9 +498,12 @@ comes from the bank, the pool or the hold register, the FP8 half is selected
 and the 16 elements are decoded. Each gets a shift count X − e clamped to 0
 and 15, and masked positions and infinite or NaN elements are set to 0. In
 c + 2 the shift and sign fill the output registers, and ``krd_*`` or
-``vrd_*`` is valid in c + 3.
+``vrd_*`` is valid in c + 3. The zero flag and sign of each element are
+taken from its code before the shift, because a finite nonzero element that
+aligns to 0 must still count as nonzero against an infinity. The V port
+leaves them out.
 
-A position outside the open mask reads as 0, class finite, with exponent
+A position outside the open mask reads as +0, class finite, with exponent
 1 − bias. Every finite element contributes max(E, 1) to its block's exponent,
 and zero, infinite and NaN elements contribute 1. For K the beat's largest
 exponent is found in three stages and merged into the position's byte, so the
@@ -579,11 +584,10 @@ Each lane flags per dimension NaN (a NaN element, or an infinity against a
 zero) and infinite products of each sign. A NaN or both infinities give a NaN
 s1, one infinity gives that infinity, and the scale multiply follows
 IEEE 754. ``sc_class`` is the class of the final score, so overflow in
-rounding sets it too. A key element counts as zero when its aligned integer is
-0 and its class finite, which is all that ``krd_*`` carries. A finite nonzero
-key element that aligns to 0 and meets an infinite query element therefore
-gives a NaN where the specification (Attention engine interface, Special
-values) gives an infinity.
+rounding sets it too. Whether an element is zero and the sign of an infinite
+product come from the zero and sign flags of ``krd_*`` and of the Q buffer,
+never from the aligned integers, which are 0 for a tiny element of either
+sign.
 
 Softmax unit
 ------------

@@ -33,6 +33,8 @@ module bmx_att_kv (
     output wire [                    `BMX_DATA_W-1:0] krd_sig,
     output wire [                 `BMX_ATT_EXP_W-1:0] krd_exp,
     output wire [`BMX_ATT_SLICE*`BMX_ATT_CLASS_W-1:0] krd_class,
+    output wire [                 `BMX_ATT_SLICE-1:0] krd_zero,
+    output wire [                 `BMX_ATT_SLICE-1:0] krd_sign,
 
     // value reads
     input  wire                                       vrd_valid,
@@ -338,6 +340,8 @@ module bmx_att_kv (
       .out_sig     (krd_sig),
       .out_exp     (krd_exp),
       .out_class   (krd_class),
+      .out_zero    (krd_zero),
+      .out_sign    (krd_sign),
       .order_fault (k_order_fault)
   );
 
@@ -354,6 +358,11 @@ module bmx_att_kv (
       .out_sig     (vrd_sig),
       .out_exp     (vrd_exp),
       .out_class   (vrd_class),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // a zero value element has no special case, so these stay open
+      .out_zero    (),
+      .out_sign    (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .order_fault (v_order_fault)
   );
 

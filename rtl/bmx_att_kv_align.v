@@ -17,6 +17,8 @@ module bmx_att_kv_align #(
     output wire [  `BMX_ATT_SLICE*`BMX_ATT_SIG_W-1:0] out_sig,
     output wire [            EXPS*`BMX_ATT_EXP_W-1:0] out_exp,
     output wire [`BMX_ATT_SLICE*`BMX_ATT_CLASS_W-1:0] out_class,
+    output wire [                 `BMX_ATT_SLICE-1:0] out_zero,
+    output wire [                 `BMX_ATT_SLICE-1:0] out_sign,
 
     output wire order_fault
 );
@@ -48,6 +50,7 @@ module bmx_att_kv_align #(
   reg  [ELEMENTS*SHIFT_W-1:0] s1_shift_reg;
   reg  [        ELEMENTS-1:0] s1_sign_reg;
   reg  [ELEMENTS*CLASS_W-1:0] s1_class_reg;
+  reg  [        ELEMENTS-1:0] s1_zero_reg;
   reg  [      EXPS*EXP_W-1:0] s1_exp_reg;
 
   reg  [  ELEMENTS*MAG_W-1:0] s1_magnitude_next;
@@ -123,8 +126,9 @@ module bmx_att_kv_align #(
     if (in_valid) begin
       s1_magnitude_reg <= s1_magnitude_next;
       s1_shift_reg     <= s1_shift_next;
-      s1_sign_reg      <= sign;
+      s1_sign_reg      <= in_zero ? {ELEMENTS{1'b0}} : sign;
       s1_class_reg     <= s1_class_next;
+      s1_zero_reg      <= in_zero ? {ELEMENTS{1'b1}} : zero;
       s1_exp_reg       <= s1_exp_next;
     end
   end
@@ -133,6 +137,8 @@ module bmx_att_kv_align #(
   reg [  ELEMENTS*SIG_W-1:0] s2_sig_reg;
   reg [      EXPS*EXP_W-1:0] s2_exp_reg;
   reg [ELEMENTS*CLASS_W-1:0] s2_class_reg;
+  reg [        ELEMENTS-1:0] s2_zero_reg;
+  reg [        ELEMENTS-1:0] s2_sign_reg;
   reg [  ELEMENTS*SIG_W-1:0] s2_sig_next;
 
   always @(*) begin : s2_logic
@@ -149,12 +155,16 @@ module bmx_att_kv_align #(
       s2_sig_reg   <= s2_sig_next;
       s2_exp_reg   <= s1_exp_reg;
       s2_class_reg <= s1_class_reg;
+      s2_zero_reg  <= s1_zero_reg;
+      s2_sign_reg  <= s1_sign_reg;
     end
   end
 
   assign out_sig = s2_sig_reg;
   assign out_exp = s2_exp_reg;
   assign out_class = s2_class_reg;
+  assign out_zero = s2_zero_reg;
+  assign out_sign = s2_sign_reg;
   assign order_fault = |fault;
 
 endmodule

@@ -39,6 +39,8 @@ module bmx_att_qk (
     input  wire [                    `BMX_DATA_W-1:0] krd_sig,
     input  wire [                 `BMX_ATT_EXP_W-1:0] krd_exp,
     input  wire [`BMX_ATT_SLICE*`BMX_ATT_CLASS_W-1:0] krd_class,
+    input  wire [                 `BMX_ATT_SLICE-1:0] krd_zero,
+    input  wire [                 `BMX_ATT_SLICE-1:0] krd_sign,
 
     // scores
     output wire                                       sc_valid,
@@ -236,6 +238,8 @@ module bmx_att_qk (
           .in_q_sign (q_sign[SLICE*lane+:SLICE]),
           .in_k_sig  (krd_sig),
           .in_k_class(krd_class),
+          .in_k_zero (krd_zero),
+          .in_k_sign (krd_sign),
           .out_valid (lane_valid[lane]),
           .out_dot   (lane_dot[DOT_W*lane+:DOT_W]),
           .out_nan   (lane_nan[lane]),

@@ -14,6 +14,8 @@ module bmx_att_qk_lane (
     input wire [                 `BMX_ATT_SLICE-1:0] in_q_sign,
     input wire [                    `BMX_DATA_W-1:0] in_k_sig,
     input wire [`BMX_ATT_SLICE*`BMX_ATT_CLASS_W-1:0] in_k_class,
+    input wire [                 `BMX_ATT_SLICE-1:0] in_k_zero,
+    input wire [                 `BMX_ATT_SLICE-1:0] in_k_sign,
 
     // the dot product of a position, seven cycles after its last chunk
     output wire                      out_valid,
@@ -34,6 +36,9 @@ module bmx_att_qk_lane (
   localparam HI_W = DOT_W - LO_W;
 
   // special products
+  // Zeros and signs come from the elements, never from the aligned integers:
+  // a tiny nonzero element can align to 0 and still turn an infinity into an
+  // infinity of its own sign.
   reg [TERMS-1:0] term_nan;
   reg [TERMS-1:0] term_pinf;
   reg [TERMS-1:0] term_ninf;
@@ -44,19 +49,15 @@ module bmx_att_qk_lane (
     reg [CLASS_W-1:0] k_class;
     reg q_inf;
     reg k_inf;
-    reg k_zero;
-    reg k_sign;
     reg negative;
     for (k = 0; k < TERMS; k = k + 1) begin
       q_class = in_q_class[CLASS_W*k+:CLASS_W];
       k_class = in_k_class[CLASS_W*k+:CLASS_W];
       q_inf = (q_class == `BMX_ATT_CLASS_PINF) || (q_class == `BMX_ATT_CLASS_NINF);
       k_inf = (k_class == `BMX_ATT_CLASS_PINF) || (k_class == `BMX_ATT_CLASS_NINF);
-      k_zero = (k_class == `BMX_ATT_CLASS_FINITE) && (in_k_sig[SIG_W*k+:SIG_W] == {SIG_W{1'b0}});
-      k_sign = k_inf ? (k_class == `BMX_ATT_CLASS_NINF) : in_k_sig[SIG_W*k+SIG_W-1];
-      negative = in_q_sign[k] ^ k_sign;
+      negative = in_q_sign[k] ^ in_k_sign[k];
       term_nan[k] = (q_class == `BMX_ATT_CLASS_NAN) || (k_class == `BMX_ATT_CLASS_NAN) ||
-          (q_inf && k_zero) || (k_inf && in_q_zero[k]);
+          (q_inf && in_k_zero[k]) || (k_inf && in_q_zero[k]);
       term_pinf[k] = (q_inf || k_inf) && !term_nan[k] && !negative;
       term_ninf[k] = (q_inf || k_inf) && !term_nan[k] && negative;
     end

@@ -43,7 +43,6 @@ module bmx_att_qk_qbuf (
   localparam CTX_W = `BMX_ATT_CTX_W;
   localparam DATA_W = `BMX_DATA_W;
   localparam SLICE = `BMX_ATT_SLICE;
-  localparam SIG_W = `BMX_ATT_SIG_W;
   localparam CLASS_W = `BMX_ATT_CLASS_W;
   localparam CHUNK_W = `BMX_ATT_SLICES_W;
   localparam WORD_W = CTX_W + 1 + CHUNK_W;
@@ -136,10 +135,6 @@ module bmx_att_qk_qbuf (
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [DATA_W-1:0] word;
-      reg  [ SLICE-1:0] s2_zero_reg;
-      reg  [ SLICE-1:0] s2_sign_reg;
-      reg  [ SLICE-1:0] s3_zero_reg;
-      reg  [ SLICE-1:0] s3_sign_reg;
 
       bmx_ram_1r1w #(
           .WORDS (WORDS),
@@ -154,19 +149,6 @@ module bmx_att_qk_qbuf (
           .rd_addr({rd_ctx, rd_pass, rd_chunk}),
           .rd_data(word)
       );
-
-      // exact zeros and signs, which the aligned integers lose
-      always @(posedge clk) begin : flag_logic
-        integer k;
-        if (s1_valid_reg) begin
-          for (k = 0; k < SLICE; k = k + 1) begin
-            s2_zero_reg[k] <= !s1_lanes_reg[lane] || (word[SIG_W*k+:SIG_W-1] == {(SIG_W - 1) {1'b0}});
-            s2_sign_reg[k] <= word[SIG_W*k+SIG_W-1];
-          end
-        end
-        s3_zero_reg <= s2_zero_reg;
-        s3_sign_reg <= s2_sign_reg;
-      end
 
       // rows at or past R read as zero
       bmx_att_kv_align #(
@@ -185,14 +167,13 @@ module bmx_att_qk_qbuf (
           .out_exp     (),
           /* verilator lint_on PINCONNECTEMPTY */
           .out_class   (q_class[SLICE*CLASS_W*lane+:SLICE*CLASS_W]),
+          .out_zero    (q_zero[SLICE*lane+:SLICE]),
+          .out_sign    (q_sign[SLICE*lane+:SLICE]),
           /* verilator lint_off PINCONNECTEMPTY */
           // the order of query loads and reads is kept by the walker
           .order_fault ()
           /* verilator lint_on PINCONNECTEMPTY */
       );
-
-      assign q_zero[SLICE*lane+:SLICE] = s3_zero_reg;
-      assign q_sign[SLICE*lane+:SLICE] = s3_sign_reg;
     end
   endgenerate
 

@@ -193,6 +193,8 @@ module bmx_att_top (
   wire [                    `BMX_DATA_W-1:0] krd_sig;
   wire [                 `BMX_ATT_EXP_W-1:0] krd_exp;
   wire [`BMX_ATT_SLICE*`BMX_ATT_CLASS_W-1:0] krd_class;
+  wire [                 `BMX_ATT_SLICE-1:0] krd_zero;
+  wire [                 `BMX_ATT_SLICE-1:0] krd_sign;
   wire                                       vrd_valid;
   wire [                `BMX_ATT_SLOT_W-1:0] vrd_slot;
   wire [               `BMX_ATT_BLOCK_W-1:0] vrd_pos;
@@ -525,6 +527,8 @@ module bmx_att_top (
       .krd_sig      (krd_sig),
       .krd_exp      (krd_exp),
       .krd_class    (krd_class),
+      .krd_zero     (krd_zero),
+      .krd_sign     (krd_sign),
       .vrd_valid    (vrd_valid),
       .vrd_slot     (vrd_slot),
       .vrd_pos      (vrd_pos),
@@ -564,6 +568,8 @@ module bmx_att_top (
       .krd_sig    (krd_sig),
       .krd_exp    (krd_exp),
       .krd_class  (krd_class),
+      .krd_zero   (krd_zero),
+      .krd_sign   (krd_sign),
       .sc_valid   (sc_valid),
       .sc_ready   (sc_ready),
       .sc_ctx     (sc_ctx),

@@ -13,6 +13,10 @@ module bmx_att_kv_checker (
     input logic                         krd_valid,
     input logic [`BMX_ATT_SLICES_W-1:0] krd_chunk,
     input logic [  `BMX_ATT_SLOT_W-1:0] krd_slot,
+    input logic [      `BMX_DATA_W-1:0] krd_sig,
+    input logic [ 2*`BMX_ATT_SLICE-1:0] krd_class,
+    input logic [   `BMX_ATT_SLICE-1:0] krd_zero,
+    input logic [   `BMX_ATT_SLICE-1:0] krd_sign,
     input logic                         vrd_valid,
     input logic [`BMX_ATT_SLICES_W-1:0] vrd_chunk,
     input logic [  `BMX_ATT_SLOT_W-1:0] vrd_slot,
@@ -144,7 +148,42 @@ module bmx_att_kv_checker (
   a_v_order :
   assert property (!v_order_fault);
 
+  // key element flags agree with the aligned integers and classes
+  logic [`BMX_ATT_KV_RD_LAT-1:0] krd_delay_reg;
+  logic krd_data;
+  logic krd_tiny;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) krd_delay_reg <= '0;
+    else krd_delay_reg <= {krd_delay_reg[`BMX_ATT_KV_RD_LAT-2:0], krd_valid};
+  end
+
+  assign krd_data = krd_delay_reg[`BMX_ATT_KV_RD_LAT-1];
+
+  always_comb begin
+    krd_tiny = 1'b0;
+    for (int i = 0; i < `BMX_ATT_SLICE; i++) begin
+      if (!krd_zero[i] && (krd_sig[16*i+:16] == 16'd0) &&
+          (krd_class[2*i+:2] == `BMX_ATT_CLASS_FINITE))
+        krd_tiny = 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < `BMX_ATT_SLICE; i++) begin : g_key_element
+    a_krd_zero :
+    assert property (krd_data && krd_zero[i] |->
+                     (krd_sig[16*i+:16] == 16'd0) && (krd_class[2*i+:2] == `BMX_ATT_CLASS_FINITE));
+    a_krd_sign :
+    assert property (krd_data && (krd_sig[16*i+:16] != 16'd0) |-> krd_sign[i] == krd_sig[16*i+15]);
+    a_krd_inf_sign :
+    assert property (krd_data && (krd_class[2*i+:2] == `BMX_ATT_CLASS_PINF) |-> !krd_sign[i]);
+    a_krd_ninf_sign :
+    assert property (krd_data && (krd_class[2*i+:2] == `BMX_ATT_CLASS_NINF) |-> krd_sign[i]);
+  end
+
   // interesting cases
+  c_k_tiny :
+  cover property (krd_data && krd_tiny);
   c_k_forward :
   cover property (krd_valid && (k_hit != 8'd0));
   c_v_forward :
@@ -178,6 +217,10 @@ bind bmx_att_kv bmx_att_kv_checker u_kv_checker (
     .krd_valid       (krd_valid),
     .krd_chunk       (krd_chunk),
     .krd_slot        (krd_slot),
+    .krd_sig         (krd_sig),
+    .krd_class       (krd_class),
+    .krd_zero        (krd_zero),
+    .krd_sign        (krd_sign),
     .vrd_valid       (vrd_valid),
     .vrd_chunk       (vrd_chunk),
     .vrd_slot        (vrd_slot),

@@ -18,6 +18,9 @@ module bmx_att_qk_checker (
     input logic                                       kfree_valid,
     input logic                                       krd_valid,
     input logic [              `BMX_ATT_SLICES_W-1:0] krd_chunk,
+    input logic [                    `BMX_DATA_W-1:0] krd_sig,
+    input logic [               2*`BMX_ATT_SLICE-1:0] krd_class,
+    input logic [                 `BMX_ATT_SLICE-1:0] krd_zero,
     input logic                                       sc_valid,
     input logic                                       sc_ready,
     input logic [                 `BMX_ATT_CTX_W-1:0] sc_ctx,
@@ -46,7 +49,13 @@ module bmx_att_qk_checker (
     input logic                         out_push,
     input logic                         out_ready,
     input logic                         feeding,
-    input logic [                  1:0] feed_step
+    input logic [                  1:0] feed_step,
+
+    // query operands of the lanes
+    input logic                                       chunk_valid,
+    input logic [     `BMX_ATT_LANES*`BMX_DATA_W-1:0] q_sig,
+    input logic [`BMX_ATT_LANES*2*`BMX_ATT_SLICE-1:0] q_class,
+    input logic [  `BMX_ATT_LANES*`BMX_ATT_SLICE-1:0] q_zero
 );
 
   localparam int CREDITS = 8;
@@ -144,7 +153,36 @@ module bmx_att_qk_checker (
   a_flush_idle :
   assert property (flush |-> qk_idle);
 
+  // an infinity against a nonzero element that aligns to 0, on either side
+  logic q_inf_k_tiny;
+  logic k_inf_q_tiny;
+
+  function automatic logic is_infinite(input logic [1:0] element_class);
+    return (element_class == `BMX_ATT_CLASS_PINF) || (element_class == `BMX_ATT_CLASS_NINF);
+  endfunction
+
+  always_comb begin
+    logic q_tiny;
+    logic k_tiny;
+    q_inf_k_tiny = 1'b0;
+    k_inf_q_tiny = 1'b0;
+    for (int lane = 0; lane < `BMX_ATT_LANES; lane++) begin
+      for (int k = 0; k < `BMX_ATT_SLICE; k++) begin
+        q_tiny = !q_zero[16*lane+k] && (q_sig[256*lane+16*k+:16] == 16'd0) &&
+            (q_class[32*lane+2*k+:2] == `BMX_ATT_CLASS_FINITE);
+        k_tiny = !krd_zero[k] && (krd_sig[16*k+:16] == 16'd0) &&
+            (krd_class[2*k+:2] == `BMX_ATT_CLASS_FINITE);
+        if (is_infinite(q_class[32*lane+2*k+:2]) && k_tiny) q_inf_k_tiny = 1'b1;
+        if (is_infinite(krd_class[2*k+:2]) && q_tiny) k_inf_q_tiny = 1'b1;
+      end
+    end
+  end
+
   // interesting cases
+  c_q_inf_k_tiny :
+  cover property (chunk_valid && q_inf_k_tiny);
+  c_k_inf_q_tiny :
+  cover property (chunk_valid && k_inf_q_tiny);
   c_backpressure :
   cover property (sc_valid && !sc_ready);
   c_two_pass :
@@ -177,6 +215,9 @@ bind bmx_att_qk bmx_att_qk_checker u_qk_checker (
     .kfree_valid  (kfree_valid),
     .krd_valid    (krd_valid),
     .krd_chunk    (krd_chunk),
+    .krd_sig      (krd_sig),
+    .krd_class    (krd_class),
+    .krd_zero     (krd_zero),
     .sc_valid     (sc_valid),
     .sc_ready     (sc_ready),
     .sc_ctx       (sc_ctx),
@@ -203,5 +244,9 @@ bind bmx_att_qk bmx_att_qk_checker u_qk_checker (
     .out_push     (out_push),
     .out_ready    (out_ready),
     .feeding      (u_score.feeding_reg),
-    .feed_step    (u_score.step_reg)
+    .feed_step    (u_score.step_reg),
+    .chunk_valid  (chunk_valid),
+    .q_sig        (q_sig),
+    .q_class      (q_class),
+    .q_zero       (q_zero)
 );

@@ -309,9 +309,6 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   O write (codes 0x10 to 0x1A), a page address past 2^48 (0x16), and review
   case A3 (an unseen row in partial mode after a job that leaves large
   values in the accumulator).
-- An infinite Q element against a finite K element so small that its block
-  floating point integer is 0 gives a NaN score, where the specification
-  gives ±inf, because the ring read port carries no zero flag per element.
 - The float64 check's bound has no term for an overflowing accumulator or
   for subnormal results, so the job builder keeps V below 2^40 and the V
   scale at 2^-8 or more.
