@@ -93,6 +93,13 @@ measurements.
    * - ``att_a1``
      - Review case A1: L = 17 and L = 33 with large values and NaNs in the
        unused positions of the last page
+   * - ``att_special_tiny``
+     - Infinities against nonzero elements that align to 0 and against ±0,
+       with BF16, E4M3 and E5M2 caches (E4M3 has no infinity, so only Q
+       carries one), both signs of the scale, normalized and partial mode.
+       A row with an infinite Q element is NaN whether its scores are
+       infinite or NaN, so only the infinite K elements change a result
+       seen at the ports.
    * - ``att_random``, ``att_random_long``
      - Constrained-random jobs over every KV format, D, P, G, T, causal and
        partial mode, fence, and special values in Q, K and V

@@ -23,6 +23,7 @@ package bmx_att_tb_pkg;
   `include "att_test_queue.svh"
   `include "att_test_pages.svh"
   `include "att_test_a1.svh"
+  `include "att_test_special.svh"
   `include "att_test_random.svh"
   `include "att_test_malformed.svh"
   `include "att_test_reset_traffic.svh"
