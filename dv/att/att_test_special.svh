@@ -59,12 +59,13 @@ class att_test_special extends att_test_base;
     endcase
   endfunction
 
-  // Rows 0 to 3 hold an infinity in dimension 2, against tiny elements and
-  // zeros of K. The other rows carry a 32 in dimension 1, so their tiny
-  // elements in dimensions 3 and 4 align to 0, and meet a +inf of K at
-  // position a and a -inf at position b. Row 4 gets a score of -inf at
-  // both positions and keeps a finite result, and row 5 gets +inf and is
-  // NaN, whatever the sign of the scale. E4M3 has no infinity, so its K rows
+  // Rows 0 to 3 hold an infinity in dimension 2, where K positions take a
+  // tiny positive, a tiny negative, +0 and -0 in turn. The other rows carry
+  // a 32 in dimension 1, so their tiny elements in dimensions 3 and 4 align
+  // to 0, and meet a +inf of K at position a and a -inf at position b. Row 4
+  // gets a score of -inf at both positions and keeps a finite result, and
+  // row 5 gets +inf and is NaN, whatever the sign of the scale. Rows 6 and 7
+  // put +0 and -0 against the infinities. E4M3 has no infinity, so its K rows
   // hold none.
   function att_job make(kv_format_e format, bit [1:0] d_code, int unsigned heads,
                         int unsigned tokens, int unsigned length, bit partial, bit negative_scale);
@@ -82,9 +83,10 @@ class att_test_special extends att_test_base;
       longint unsigned row;
       row = att_ref_model::kv_row_address(j, e.image, 0, t);
       e.builder.set_element(format, row, 0, big_key(format));
-      e.builder.set_element(format, row, 2, code(format, kind_e'($urandom_range(3))));
-      if (format != KV_E4M3 && t == position_a) e.builder.set_element(format, row, 3, infinity(format, 0));
-      if (format != KV_E4M3 && t == position_b) e.builder.set_element(format, row, 4, infinity(format, 1));
+      e.builder.set_element(format, row, 2, code(format, kind_e'(t % 4)));
+      if (format == KV_E4M3) continue;
+      if (t == position_a) e.builder.set_element(format, row, 3, infinity(format, 0));
+      if (t == position_b) e.builder.set_element(format, row, 4, infinity(format, 1));
     end
 
     for (int unsigned r = 0; r < j.rows(); r++) begin
@@ -97,9 +99,15 @@ class att_test_special extends att_test_base;
         continue;
       end
       e.builder.set_element(KV_BF16, row, 1, {1'($urandom_range(1)), 15'h4200});
-      if (r > 5) kinds = '{random_kind(), random_kind()};
-      else if ((r == 4) ^ negative_scale) kinds = '{TINY_NEGATIVE, TINY_POSITIVE};
-      else kinds = '{TINY_POSITIVE, TINY_NEGATIVE};
+      case (r)
+        4, 5: begin
+          if ((r == 4) ^ negative_scale) kinds = '{TINY_NEGATIVE, TINY_POSITIVE};
+          else kinds = '{TINY_POSITIVE, TINY_NEGATIVE};
+        end
+        6: kinds = '{ZERO_POSITIVE, TINY_POSITIVE};
+        7: kinds = '{TINY_NEGATIVE, ZERO_NEGATIVE};
+        default: kinds = '{random_kind(), random_kind()};
+      endcase
       e.builder.set_element(KV_BF16, row, 3, code(KV_BF16, kinds[0]));
       e.builder.set_element(KV_BF16, row, 4, code(KV_BF16, kinds[1]));
     end
