@@ -459,19 +459,38 @@ element with
 
     bound = |V scale| · Vmax · (2σ + 2^-12 · n / l64 + 2^-14 · (1 + k))
             + |V scale| · 2^(xvmax − 13) + 2^-21 · |O64|
+            + 2^-149 · (2b · |V scale| + l64 · Vmax + 1)
 
 where, for row r and dimension d, Vmax is the largest |v[t,d]| that the row
-sees, n the number of positions it sees, l64 its float64 sum, k the number of
-blocks in which its float64 running maximum rose after its first visible
-block, xvmax the largest xv[b,d] over the job's blocks, and σ, in the log2
-domain, bounds the score error:
+sees, n the number of positions it sees, b the number of blocks in which it
+sees a position, l64 its float64 sum, k the number of blocks in which its
+float64 running maximum rose after its first visible block, xvmax the largest
+xv[b,d] over the job's blocks, and σ, in the log2 domain, bounds the score
+error:
 
     σ = |scale| · max_t Σ_d (|q[r,d]| · 2^(xk[t] − 14) + |k[t,d]| · 2^(xq[r] − 14))
         + 2^-22 · max_t |s64[r,t]| + 2^-20.
 
-With BF16 output the bound gains 2^-8 · |O64|. Partial-mode results are
-compared after dividing by the engine's own l, and m within σ + 2^-22 · |m|.
-NaN and infinity must match exactly in class and sign.
+With BF16 output the bound gains 2^-8 · |O64| + 2^-134. Partial-mode results
+are compared after dividing by the engine's own l, and m within
+σ + 2^-22 · |m|. NaN and infinity must match exactly in class and sign, with
+the two exceptions for overflow below.
+
+Overflow is judged from the largest magnitude that a block sum or the
+accumulator of row r and dimension d can reach,
+
+    A = min(2^(2σ) · (1 + 3b · 2^-24) · W + 2^-14 · n · Vmax,
+            (1 + 3b · 2^-24) · Σ_t |v[t,d]|),
+
+where W is the largest, over the blocks the row sees, of the sum of
+2^(s64[r,t] − m64) · |v[t,d]| over the visible positions with a finite score
+up to and including that block, m64 being the float64 running maximum after
+it, and the last sum runs over the same positions of the whole job. When A reaches the FP32 overflow threshold 2^128 · (1 − 2^-25), the
+element may be an infinity of either sign or NaN. Otherwise an element whose
+O64 is finite may be an infinity of the sign of O64 when the result itself
+can overflow. In normalized mode that is when |O64| + bound reaches the
+threshold of the output format (2^128 · (1 − 2^-9) for BF16), and in partial
+mode when |V scale| · A reaches the FP32 threshold.
 
 The terms follow from the steps of Numerics. Truncating Q and K to 15
 magnitude bits moves each product by less than the σ term, the two score
@@ -481,6 +500,26 @@ whose relative change is at most about ln 2 · 2σ < 2σ. EXP2 is within
 rounding), which moves the weights by at most 2^-12 · n / l in all and each
 correction by 2^-14. Truncating V moves every element by less than
 2^(xv − 14). The remaining roundings are below 2^-21 relative.
+
+Results in the subnormal range lose that relative accuracy. A rounding there
+errs by up to 2^-150 absolute. The value path rounds three times per visible
+block (the block sum, the corrected accumulator and the sum), each error is
+then multiplied by corrections of at most 1 and by at most |V scale| at the
+output, which gives 3b · 2^-150 · |V scale|. In normalized mode f is
+subnormal when V scale · ρ is below 2^-126, and its error of 2^-150 is
+multiplied by |acc| ≤ l · Vmax, which 2^-149 · l64 · Vmax covers while the
+engine's l is below 2 · l64. The rounding of O adds 2^-150, and that of a
+BF16 subnormal 2^-134.
+
+The unnormalized weights of A are off by at most a factor of 2^(2σ), each p
+by at most 3 · 2^-16, and each of the 3b roundings of a block sum or of the
+accumulator by 2^-24 relative, while truncating V only reduces magnitudes.
+The second form holds because no p or correction exceeds 1, and it keeps A
+finite when σ is large.
+No block sum or accumulator can overflow while A is below the threshold. Once
+one has, an infinite accumulator stays infinite under the correction and
+meets later block sums of either sign, so the result may be an infinity of
+either sign or NaN.
 
 Ordering and memory access
 --------------------------

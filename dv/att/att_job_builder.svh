@@ -57,7 +57,9 @@ class att_job_builder;
       endcase
       case (format)
         KV_BF16: begin
-          exponent = is_v ? $urandom_range(167, 97) : $urandom_range(147, 97);
+          exponent = $urandom_range(147, 97);
+          if (is_v && $urandom_range(3) == 0) exponent = $urandom_range(254, 168);
+          else if (is_v) exponent = $urandom_range(167, 97);
           return {sign, 8'(exponent), 7'($urandom)};
         end
         KV_E4M3: begin
@@ -89,7 +91,7 @@ class att_job_builder;
     sign = $urandom_range(1);
     case (format)
       KV_BF16: begin
-        case ($urandom_range(is_v ? 3 : 4))
+        case ($urandom_range(4))
           0: return {sign, 15'h7FC1};
           1: return {sign, 15'h7F80};
           2: return {sign, 15'h0000};
@@ -138,7 +140,7 @@ class att_job_builder;
       default: j.scale = random_fp32(-6, -2, 1);
     endcase
     if (j.values == ATT_VALUES_PEAKED) j.scale = random_fp32(1, 3);
-    j.v_scale = j.kv_format == KV_BF16 && $urandom_range(1) ? 32'h3F80_0000 : random_fp32(-8, 4);
+    j.v_scale = random_v_scale(j.kv_format);
     place(j, kv_sequence, $urandom_range(7) == 0);
     if (!j.partial && $urandom_range(1)) j.stats_base = {16'h0, 32'($urandom)};
     if (!j.append && $urandom_range(1)) begin
@@ -147,6 +149,16 @@ class att_job_builder;
       j.new_stride = $urandom;
     end
     if (j.values == ATT_VALUES_SPECIAL) sprinkle_special(j, sequence_of[j.number]);
+  endfunction
+
+  // down to the smallest normal FP32, so that f and O reach the subnormals
+  function bit [31:0] random_v_scale(kv_format_e format);
+    if (format == KV_BF16 && $urandom_range(1)) return 32'h3F80_0000;
+    case ($urandom_range(15))
+      0: return 32'h0080_0000;
+      1, 2, 3: return random_fp32(-126, -9);
+      default: return random_fp32(-8, 4);
+    endcase
   endfunction
 
   att_sequence sequence_of[int];

@@ -153,19 +153,15 @@ def read_outputs(job, memory):
 
 
 worst = [0.0]
-counts = {"finite rows": 0, "NaN rows": 0, "unseen rows": 0, "infinite elements": 0, "NaN elements": 0}
+counts = {"finite rows": 0, "NaN rows": 0, "unseen rows": 0, "infinite elements": 0,
+          "NaN elements": 0, "elements that may overflow": 0, "subnormal elements": 0}
 
 
-def check_job(path):
-    words, inputs, outputs = load(path)
-    if not outputs.bases:
-        return None
-    job = fields(words)
-    name = os.path.basename(path)
+def evaluate(job, q_codes, k_codes, v_codes, rises_floor=False):
+    """Float64 result, bound and classes of every row, as dictionaries; with
+    rises_floor, k of the bound is the number of blocks the row sees."""
     dim, rows, length = job["dim"], job["rows"], job["length"]
     start, kv_format = job["start"], job["kv_format"]
-    q_codes, k_codes, v_codes = read_inputs(job, inputs)
-    raw, actual, stats = read_outputs(job, outputs)
     q = decode(q_codes, 0)
     k = decode(k_codes, kv_format)
     v = decode(v_codes, kv_format)
@@ -183,33 +179,19 @@ def check_job(path):
         visible = positions[None, :] <= (job["lseq"] - job["tokens"] + tau)[:, None]
 
     scale, v_scale = job["scale"], job["v_scale"]
-    bf16 = job["out_bf16"]
-    limit = BF16_OVERFLOW if bf16 else FP32_OVERFLOW
-    failures = []
-
-    def fail(message):
-        failures.append(message)
-
+    v_finite = np.where(np.isfinite(v), v, 0.0)
+    results = []
     with np.errstate(all="ignore"):
         for r in range(rows):
             seen = visible[r]
             s1 = overflow((q[r][None, :] * k).sum(axis=1), FP32_OVERFLOW)
             s = overflow(s1 * scale, FP32_OVERFLOW)
             if not seen.any():
-                counts["unseen rows"] += 1
-                if np.any(raw[r] != 0):
-                    fail(f"row {r} sees no position and O is not +0")
-                if stats is not None and (stats[r, 0] != FP32_NEG_INF or stats[r, 1] != 0):
-                    fail(f"row {r} sees no position and its statistics are {stats[r, 0]:#x} {stats[r, 1]:#x}")
+                results.append(dict(kind="unseen"))
                 continue
             sv = s[seen]
             if np.isnan(sv).any() or (sv == np.inf).any() or (sv == -np.inf).all():
-                counts["NaN rows"] += 1
-                nan_code = 0x7FC0 if bf16 else FP32_NAN
-                if np.any(raw[r] != nan_code):
-                    fail(f"row {r} is NaN and O holds {raw[r][raw[r] != nan_code][0]:#x}")
-                if stats is not None and (stats[r, 0] != FP32_NAN or stats[r, 1] != FP32_NAN):
-                    fail(f"row {r} is NaN and its statistics are {stats[r, 0]:#x} {stats[r, 1]:#x}")
+                results.append(dict(kind="nan"))
                 continue
 
             # float64 evaluation with the same visible positions
@@ -217,7 +199,6 @@ def check_job(path):
             m64 = s[finite].max()
             weight = np.where(finite, np.exp2(np.where(finite, s - m64, 0.0)), 0.0)
             l64 = weight.sum()
-            v_finite = np.where(np.isfinite(v), v, 0.0)
             numerator = weight @ v_finite
             nan = (seen[:, None] & np.isnan(v)).any(axis=0)
             nan |= ((seen & (s == -np.inf))[:, None] & np.isinf(v)).any(axis=0)
@@ -228,64 +209,188 @@ def check_job(path):
             numerator = np.where(nan, np.nan, numerator)
             o64 = v_scale * numerator / l64
 
-            counts["finite rows"] += 1
-            counts["infinite elements"] += int(np.isinf(o64).sum())
-            counts["NaN elements"] += int(np.isnan(o64).sum())
-
-            # bound
+            # score error, visible blocks, rises of the running maximum, and
+            # the largest running sum of weighted |v| that any accumulator
+            # or block sum can hold
             qa, ka = np.abs(q[r]), np.abs(k)
             spread = np.abs(scale) * (qa.sum() * np.exp2(xk - 14.0) + ka.sum(axis=1) * np.exp2(xq[r] - 14.0))
             sigma = spread[finite].max() + 2.0**-22 * np.abs(s[finite]).max() + 2.0**-20
             n = seen.sum()
             first_block = block_of[seen].min()
+            seen_blocks = len(set(block_of[seen]))
             running = -np.inf
             rises = 0
+            held = np.zeros(dim)
+            largest = np.zeros(dim)
             for b in range(first_block, blocks):
                 in_block = finite & (block_of == b)
                 top = s[in_block].max() if in_block.any() else -np.inf
                 if b != first_block and top > running:
                     rises += 1
+                if top > running and running > -np.inf:
+                    held = held * np.exp2(running - top)
                 running = max(running, top)
+                if in_block.any():
+                    held = held + np.exp2(s[in_block] - running) @ np.abs(v_finite[in_block])
+                largest = np.maximum(largest, held)
+            if rises_floor:
+                rises = seen_blocks
             v_max = np.where(seen[:, None] & np.isfinite(v), np.abs(v), 0.0).max(axis=0)
+            rounding = 1 + 3 * seen_blocks * 2.0**-24
+            reach = largest * np.exp2(2 * sigma) * rounding + 2.0**-14 * n * v_max
+            reach = np.fmin(reach, rounding * (finite[:, None] * np.abs(v_finite)).sum(axis=0))
             bound = (abs(v_scale) * v_max * (2 * sigma + 2.0**-12 * n / l64 + 2.0**-14 * (1 + rises)) +
-                     abs(v_scale) * np.exp2(xv_max - 13.0) + 2.0**-21 * np.abs(o64))
-            if bf16:
-                bound = bound + 2.0**-8 * np.abs(o64)
+                     abs(v_scale) * np.exp2(xv_max - 13.0) + 2.0**-21 * np.abs(o64) +
+                     2.0**-149 * (2 * seen_blocks * abs(v_scale) + l64 * v_max + 1))
+            if job["out_bf16"]:
+                bound = bound + 2.0**-8 * np.abs(o64) + 2.0**-134
+            results.append(dict(kind="finite", o64=o64, bound=bound, sigma=sigma, m64=m64,
+                                reach=reach, l64=l64))
+    return results
 
-            if job["partial"]:
-                m_engine, l_engine = stats[r].view(np.float32).astype(np.float64)
-                if not np.isfinite(l_engine) or l_engine <= 0:
-                    fail(f"row {r}: l is {stats[r, 1]:#x}")
-                    continue
-                if not abs(m_engine - m64) <= sigma + 2.0**-22 * abs(m64):
-                    fail(f"row {r}: m is {m_engine!r}, float64 {m64!r} +- {sigma + 2.0**-22 * abs(m64)!r}")
-                value = actual[r] / l_engine
-            else:
-                value = actual[r]
 
-            # classes first, then the bound on finite elements
+def compare_row(job, result, raw_row, value, reach_limit, fail, r):
+    """Classes first, then the bound on finite elements, of one row."""
+    bf16 = job["out_bf16"]
+    limit = BF16_OVERFLOW if bf16 else FP32_OVERFLOW
+    o64, bound = result["o64"], result["bound"]
+    nan_code = 0x7FC0 if bf16 else FP32_NAN
+    with np.errstate(all="ignore"):
+        # an accumulator or block sum that may overflow may leave any
+        # infinity or NaN, and a result near the limit may round to infinity
+        acc_overflow = ~np.isnan(o64) & (result["reach"] >= FP32_OVERFLOW)
+        if job["partial"]:
+            near_limit = np.isfinite(o64) & (abs(job["v_scale"]) * result["reach"] >= FP32_OVERFLOW)
+        else:
+            near_limit = np.isfinite(o64) & (np.abs(o64) + bound >= limit)
+        free = acc_overflow & (np.isinf(value) | np.isnan(value))
+        counts["elements that may overflow"] += int((acc_overflow | near_limit).sum())
+        counts["subnormal elements"] += int((np.isfinite(value) & (value != 0) &
+                                             (np.abs(value) < 2.0**-126)).sum())
+        expected_nan = np.isnan(o64)
+        wrong = expected_nan & (raw_row != nan_code)
+        wrong |= ~expected_nan & np.isnan(value) & ~free
+        expected_inf = np.isinf(o64)
+        wrong |= expected_inf & (value != o64) & ~free
+        finite_expected = np.isfinite(o64)
+        inf_ok = near_limit & np.isinf(value) & (np.sign(value) == np.sign(o64))
+        wrong |= finite_expected & np.isinf(value) & ~inf_ok & ~free
+        compared = finite_expected & np.isfinite(value)
+        if compared.any():
+            worst[0] = max(worst[0], float((np.abs(value - o64)[compared] / bound[compared]).max()))
+        wrong |= compared & ~(np.abs(value - o64) <= reach_limit * bound)
+    for d in np.nonzero(wrong)[0][:3]:
+        fail(f"O({r}, {d}) = {value[d]!r} (raw {raw_row[d]:#x}), float64 {o64[d]!r} +- {reach_limit * bound[d]!r}")
+    if wrong.sum() > 3:
+        fail(f"row {r}: {wrong.sum()} elements outside the bound or of the wrong class")
+
+
+def check_job(path):
+    words, inputs, outputs = load(path)
+    if not outputs.bases:
+        return None
+    job = fields(words)
+    name = os.path.basename(path)
+    q_codes, k_codes, v_codes = read_inputs(job, inputs)
+    raw, actual, stats = read_outputs(job, outputs)
+    bf16 = job["out_bf16"]
+    failures = []
+
+    def fail(message):
+        failures.append(message)
+
+    for r, result in enumerate(evaluate(job, q_codes, k_codes, v_codes)):
+        if result["kind"] == "unseen":
+            counts["unseen rows"] += 1
+            if np.any(raw[r] != 0):
+                fail(f"row {r} sees no position and O is not +0")
+            if stats is not None and (stats[r, 0] != FP32_NEG_INF or stats[r, 1] != 0):
+                fail(f"row {r} sees no position and its statistics are {stats[r, 0]:#x} {stats[r, 1]:#x}")
+            continue
+        if result["kind"] == "nan":
+            counts["NaN rows"] += 1
             nan_code = 0x7FC0 if bf16 else FP32_NAN
-            expected_nan = np.isnan(o64)
-            wrong = expected_nan & (raw[r] != nan_code)
-            wrong |= ~expected_nan & np.isnan(value)
-            expected_inf = np.isinf(o64)
-            wrong |= expected_inf & (value != o64)
-            finite_expected = np.isfinite(o64)
-            may_overflow = finite_expected & (np.abs(o64) + bound >= limit)
-            inf_ok = may_overflow & np.isinf(value) & (np.sign(value) == np.sign(o64))
-            wrong |= finite_expected & np.isinf(value) & ~inf_ok
-            compared = finite_expected & np.isfinite(value)
-            if compared.any():
-                worst[0] = max(worst[0], float((np.abs(value - o64)[compared] / bound[compared]).max()))
-            outside = compared & ~(np.abs(value - o64) <= bound)
-            wrong |= outside
-            for d in np.nonzero(wrong)[0][:3]:
-                fail(f"O({r}, {d}) = {value[d]!r} (raw {raw[r, d]:#x}), float64 {o64[d]!r} +- {bound[d]!r}")
-            if wrong.sum() > 3:
-                fail(f"row {r}: {wrong.sum()} elements outside the bound or of the wrong class")
+            if np.any(raw[r] != nan_code):
+                fail(f"row {r} is NaN and O holds {raw[r][raw[r] != nan_code][0]:#x}")
+            if stats is not None and (stats[r, 0] != FP32_NAN or stats[r, 1] != FP32_NAN):
+                fail(f"row {r} is NaN and its statistics are {stats[r, 0]:#x} {stats[r, 1]:#x}")
+            continue
+        counts["finite rows"] += 1
+        counts["infinite elements"] += int(np.isinf(result["o64"]).sum())
+        counts["NaN elements"] += int(np.isnan(result["o64"]).sum())
+        value = actual[r]
+        if job["partial"]:
+            m_engine, l_engine = stats[r].view(np.float32).astype(np.float64)
+            if not np.isfinite(l_engine) or l_engine <= 0:
+                fail(f"row {r}: l is {stats[r, 1]:#x}")
+                continue
+            m64, sigma = result["m64"], result["sigma"]
+            if not abs(m_engine - m64) <= sigma + 2.0**-22 * abs(m64):
+                fail(f"row {r}: m is {m_engine!r}, float64 {m64!r} +- {sigma + 2.0**-22 * abs(m64)!r}")
+            with np.errstate(all="ignore"):
+                value = actual[r] / l_engine
+        compare_row(job, result, raw[r], value, 1.0, fail, r)
 
     for message in failures[:10]:
         print(f"MISMATCH {name} {message}")
+    return len(failures)
+
+
+def check_merge(path):
+    """Partial jobs over slices of one sequence, merged with their (m, l), against
+    the float64 result of one normalized job over the whole slice within its
+    bound, and against that job's output within twice the bound; k of the bound
+    is the number of blocks each row sees."""
+    directory = os.path.dirname(path)
+    name = os.path.basename(path)
+    parts = {"whole": [], "slice": []}
+    with open(path) as f:
+        for line in f:
+            if line.split():
+                kind, number = line.split()
+                parts[kind].append(os.path.join(directory, f"job_{number}.txt"))
+    if len(parts["whole"]) != 1 or not parts["slice"]:
+        print(f"MISMATCH {name}: needs one whole job and at least one slice")
+        return 1
+    words, inputs, outputs = load(parts["whole"][0])
+    whole = fields(words)
+    raw, actual, _ = read_outputs(whole, outputs)
+    results = evaluate(whole, *read_inputs(whole, inputs), rises_floor=True)
+    rows, dim = whole["rows"], whole["dim"]
+    top = np.full(rows, -np.inf)
+    slices = []
+    for slice_path in parts["slice"]:
+        slice_words, _, slice_outputs = load(slice_path)
+        job = fields(slice_words)
+        if not job["partial"] or job["rows"] != rows or job["dim"] != dim:
+            print(f"MISMATCH {name}: {os.path.basename(slice_path)} is not a partial job of the same rows")
+            return 1
+        _, values, stats = read_outputs(job, slice_outputs)
+        m, l = stats.view(np.float32).astype(np.float64).T
+        slices.append((values, m, l))
+        top = np.maximum(top, m)
+    failures = []
+    with np.errstate(all="ignore"):
+        total = np.zeros(rows)
+        merged = np.zeros((rows, dim))
+        for values, m, l in slices:
+            weight = np.where(m > -np.inf, np.exp2(m - top), 0.0)
+            total += l * weight
+            merged += values * weight[:, None]
+        merged /= total[:, None]
+        for r, result in enumerate(results):
+            if result["kind"] != "finite":
+                failures.append(f"row {r} of the whole job is not finite")
+                continue
+            compare_row(whole, result, raw[r], merged[r], 1.0, failures.append, r)
+            apart = np.isfinite(actual[r]) & ~(np.abs(merged[r] - actual[r]) <= 2 * result["bound"])
+            for d in np.nonzero(apart)[0][:3]:
+                failures.append(f"O({r}, {d}) merged {merged[r, d]!r}, normalized job "
+                                f"{actual[r, d]!r} +- {2 * result['bound'][d]!r}")
+    for message in failures[:10]:
+        print(f"MISMATCH {name} {message}")
+    print(f"float64 check: {name} merges {len(slices)} slices, largest difference from the "
+          f"normalized job {float(np.abs(merged - actual).max()):.3g}")
     return len(failures)
 
 
@@ -432,6 +537,13 @@ def main():
         if result is None:
             continue
         checked += 1
+        failed += result > 0
+    for path in sorted(glob.glob(os.path.join(directory, "merge_*.txt"))):
+        try:
+            result = check_merge(path)
+        except (KeyError, ValueError) as error:
+            print(f"MISMATCH {os.path.basename(path)}: {error}")
+            result = 1
         failed += result > 0
     print(f"float64 check: {checked} jobs, {failed} with mismatches, "
           f"largest error {worst[0]:.3g} of the bound")

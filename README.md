@@ -312,9 +312,6 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 - An infinite Q element against a finite K element so small that its block
   floating point integer is 0 gives a NaN score, where the specification
   gives ±inf, because the ring read port carries no zero flag per element.
-- The float64 check's bound has no term for an overflowing accumulator or
-  for subnormal results, so the job builder keeps V below 2^40 and the V
-  scale at 2^-8 or more.
 - The ring buffer commits a written beat within 4 cycles, which the walker's
   announcement of a block relies on. This rests on the unit's bound checker
   and its runs, not on a proof.
