@@ -88,6 +88,23 @@ class att_job_coverage;
   bit interleaved_heads;
   bit row_crosses_4k;
   bit far_pages;
+  int unsigned token_count;
+  int unsigned slice_start_at;
+  int unsigned sequence_length;
+  int unsigned v_scale_class;
+  bit negative_scale;
+  bit q_head_major;
+  bit o_head_major;
+  bit block_unseen;
+  bit shared_page;
+  bit [4:0] q_classes;
+  bit [4:0] k_classes;
+  bit [4:0] v_classes;
+  bit [3:0] result_classes;
+
+  // memory for the value classes, and the pages that earlier jobs read
+  static mem_image image;
+  int page_read[longint unsigned];
 
   covergroup job_cg;
     format: coverpoint kv_format {bins bf16 = {0}; bins e4m3 = {1}; bins e5m2 = {2};}
@@ -119,7 +136,48 @@ class att_job_coverage;
     heads_in_page: coverpoint interleaved_heads {bins alone = {0}; bins interleaved = {1};}
     crossing: coverpoint row_crosses_4k {bins crossing = {1};}
     far: coverpoint far_pages {bins near = {0}; bins far = {1};}
+    token_count_point: coverpoint token_count {
+      bins one = {1}; bins several = {[2 : 15]}; bins sixteen = {16};
+    }
+    slice_position: coverpoint slice_start_at {
+      bins zero = {0}; bins near = {[16 : 4095]}; bins far = {[4096 : $]};
+    }
+    sequence_size: coverpoint sequence_length {
+      bins up_to_256 = {[1 : 256]};
+      bins up_to_4096 = {[257 : 4096]};
+      bins up_to_2_19 = {[4097 : 524287]};
+      bins above_2_19 = {[524288 : 1048575]};
+    }
+    v_scale_range: coverpoint v_scale_class {
+      bins one = {0}; bins from_2_8_to_16 = {1}; bins below_2_8 = {2}; bins smallest_normal = {3};
+    }
+    scale_sign: coverpoint negative_scale {bins positive = {0}; bins negative = {1};}
+    q_layout: coverpoint q_head_major {bins token_major = {0}; bins head_major = {1};}
+    o_layout: coverpoint o_head_major {bins token_major = {0}; bins head_major = {1};}
+    block_without_position: coverpoint block_unseen {bins unseen = {1};}
+    page_shared: coverpoint shared_page {bins shared = {1};}
+    q_values: coverpoint q_classes {
+      wildcard bins nan = {5'b????1}; wildcard bins infinity = {5'b???1?};
+      wildcard bins subnormal = {5'b??1??};
+    }
+    k_values: coverpoint k_classes {
+      wildcard bins nan = {5'b????1}; wildcard bins infinity = {5'b???1?};
+      wildcard bins subnormal = {5'b??1??}; wildcard bins largest = {5'b?1???};
+    }
+    v_values: coverpoint v_classes {
+      wildcard bins nan = {5'b????1}; wildcard bins infinity = {5'b???1?};
+      wildcard bins subnormal = {5'b??1??}; wildcard bins largest = {5'b?1???};
+    }
+    results: coverpoint result_classes {
+      wildcard bins nan = {4'b???1}; wildcard bins infinity = {4'b??1?};
+      wildcard bins subnormal = {4'b?1??}; wildcard bins zero = {4'b1???};
+    }
     format_by_output: cross format, output_format, mode;
+    format_by_v_values: cross format, v_values;
+    format_by_k_values: cross format, k_values;
+    mask_by_tokens: cross mask, token_count_point;
+    mask_by_slice: cross mask, offset_slice;
+    format_by_v_scale: cross format, v_scale_range;
     format_by_dim: cross format, head_dim;
     mask_by_mode: cross mask, mode;
     dim_by_page: cross head_dim, page_size;
@@ -149,6 +207,90 @@ class att_job_coverage;
     interleaved_heads = j.token_stride >= 2 * j.row_bytes();
     row_crosses_4k = j.crosses_4k;
     far_pages = j.far_pages;
+    token_count = j.tokens;
+    slice_start_at = j.start;
+    sequence_length = j.lseq;
+    if (j.v_scale == 32'h3F80_0000) v_scale_class = 0;
+    else if (j.v_scale[30:0] == 31'h0080_0000) v_scale_class = 3;
+    else if (j.v_scale[30:23] < 8'd119) v_scale_class = 2;
+    else v_scale_class = 1;
+    negative_scale = j.scale[31];
+    q_head_major = j.q_head_stride > j.q_token_stride;
+    o_head_major = j.o_head_stride > j.o_token_stride;
+    block_unseen = 0;
+    for (int unsigned r = 0; r < j.rows() && j.causal; r++) begin
+      for (int unsigned b = 0; b < j.blocks(); b++)
+      if (!j.sees(r, j.start + 16 * b)) block_unseen = 1;
+    end
+    scan_values(j);
     job_cg.sample();
+  endfunction
+
+  // bit 0 NaN, 1 infinity, 2 subnormal, 3 largest finite
+  static function bit [4:0] classify(bit [15:0] code, kv_format_e format);
+    case (format)
+      KV_BF16: begin
+        return {1'b0, code[14:0] == 15'h7F7F, code[14:7] == 0 && code[6:0] != 0,
+                code[14:7] == 8'hFF && code[6:0] == 0, code[14:7] == 8'hFF && code[6:0] != 0};
+      end
+      KV_E4M3: return {1'b0, code[6:0] == 7'h7E, code[6:3] == 0 && code[2:0] != 0, 1'b0,
+                       code[6:0] == 7'h7F};
+      default: return {1'b0, code[6:0] == 7'h7B, code[6:2] == 0 && code[1:0] != 0,
+                       code[6:0] == 7'h7C, code[6:2] == 5'h1F && code[1:0] != 0};
+    endcase
+  endfunction
+
+  static function bit [15:0] code_at(longint unsigned row, int unsigned index, kv_format_e format);
+    if (format == KV_BF16) return {image.get(row + 2 * index + 1), image.get(row + 2 * index)};
+    return {8'h0, image.get(row + index)};
+  endfunction
+
+  function void scan_values(att_job j);
+    q_classes = 0;
+    k_classes = 0;
+    v_classes = 0;
+    result_classes = 0;
+    shared_page = 0;
+    if (image == null) return;
+    for (int unsigned r = 0; r < j.rows(); r++)
+    for (int unsigned d = 0; d < j.dim(); d++)
+    q_classes |= classify(code_at(j.q_row_address(r), d, KV_BF16), KV_BF16);
+    for (int unsigned t = j.start; t < j.start + j.length; t++) begin
+      longint unsigned k_row;
+      longint unsigned v_row;
+      if (j.is_appended(t)) begin
+        k_row = j.new_row_address(0, t - (j.lseq - j.tokens));
+        v_row = j.new_row_address(1, t - (j.lseq - j.tokens));
+      end else begin
+        longint unsigned offset;
+        offset = longint'(image.get32(j.table_base + 4 * (t / j.page_size()))) * j.page_stride +
+            longint'(t % j.page_size()) * j.token_stride;
+        k_row = j.k_base + offset;
+        v_row = j.v_base + offset;
+      end
+      for (int unsigned d = 0; d < j.dim(); d++) begin
+        k_classes |= classify(code_at(k_row, d, j.kv_format), j.kv_format);
+        v_classes |= classify(code_at(v_row, d, j.kv_format), j.kv_format);
+      end
+    end
+
+    // pages are known by their K address, so that two heads of one page
+    // count apart
+    for (int unsigned entry = j.first_page(); entry <= j.last_page(); entry++) begin
+      longint unsigned key;
+      key = j.k_base + longint'(image.get32(j.table_base + 4 * entry)) * j.page_stride;
+      if (page_read.exists(key) && page_read[key] != j.number) shared_page = 1;
+      else page_read[key] = j.number;
+    end
+
+    // results: bit 0 NaN, 1 infinity, 2 subnormal, 3 zero
+    foreach (j.expected_o[i]) begin
+      bit [31:0] value;
+      value = j.out_bf16 ? {j.expected_o[i][15:0], 16'h0} : j.expected_o[i];
+      if (value[30:23] == 8'hFF && value[22:0] != 0) result_classes[0] = 1;
+      if (value[30:23] == 8'hFF && value[22:0] == 0) result_classes[1] = 1;
+      if (value[30:23] == 0 && value[22:0] != 0) result_classes[2] = 1;
+      if (value[30:0] == 0) result_classes[3] = 1;
+    end
   endfunction
 endclass

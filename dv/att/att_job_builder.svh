@@ -6,6 +6,7 @@ class att_job_builder;
   function new(mem_image image, longint unsigned start);
     this.image = image;
     allocator  = new(image, start);
+    att_job_coverage::image = image;
   endfunction
 
   // a job with dense layouts and the settings of the main decode path
