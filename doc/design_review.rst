@@ -292,5 +292,7 @@ that are not yet verified at the top level (README, Known issues).
      - The engine's instance of the AXI master keeps 128 read bursts in
        flight (16 IDs × 8).
      - The walker's own bench measured 97.0% of the read port at D = 64
-       E4M3 with one request per row. The reported top-level figure in
-       ``make test-att-perf`` is not measured yet.
+       E4M3 with one request per row. At the top level ``att_vllm_d64_perf``
+       (``make test-att-perf``) keeps the read port busy 93.4% of the cycles
+       for L = 4,096, P = 16, R = 8 with eight heads in each token slot, with
+       128 read bursts in flight at the peak.

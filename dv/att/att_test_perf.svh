@@ -14,10 +14,13 @@ class att_test_perf extends att_test_base;
   int stall_percent;
   int target;
   int latency_target;
+  bit [1:0] d_code;
+  int unsigned heads_in_page;
 
   function new(att_env e, string name, kv_format_e kv_format, bit out_bf16, int unsigned heads,
                int unsigned tokens, bit causal, int unsigned length, int unsigned count = 1,
-               int stall_percent = 0, int target = 0, int latency_target = 0);
+               int stall_percent = 0, int target = 0, int latency_target = 0,
+               bit [1:0] d_code = 1, int unsigned heads_in_page = 1);
     super.new(e, name);
     this.kv_format = kv_format;
     this.out_bf16 = out_bf16;
@@ -29,6 +32,8 @@ class att_test_perf extends att_test_base;
     this.stall_percent = stall_percent;
     this.target = target;
     this.latency_target = latency_target;
+    this.d_code = d_code;
+    this.heads_in_page = heads_in_page;
   endfunction
 
   virtual function void configure();
@@ -49,12 +54,13 @@ class att_test_perf extends att_test_base;
     int unsigned beats;
     real busy;
     e.setup_ring(count < 4 ? 2 : $clog2(count + 1));
-    cache = e.builder.allocator.new_cache(kv_format, 1, 0, 1, 0, 0, count * (length / 16 + 1));
+    cache = e.builder.allocator.new_cache(kv_format, d_code, 0, heads_in_page, 0, 0,
+                                          count * (length / 16 + 1));
     for (int unsigned i = 0; i < count; i++) begin
       att_job j;
       att_sequence kv_sequence;
       kv_sequence = e.builder.allocator.new_sequence(cache, 0, length);
-      j = e.builder.create(kv_format, out_bf16, heads, tokens, length, 0, length);
+      j = e.builder.create(kv_format, out_bf16, heads, tokens, length, 0, length, d_code);
       j.causal = causal;
       e.builder.place(j, kv_sequence);
       jobs.push_back(j);

@@ -39,6 +39,9 @@ class att_test_select;
         t = att_test_perf::new(e, name, KV_BF16, 0, 8, 2, 1, 4096, 1, 0, 85);
       end
       "att_batch_perf": t = att_test_perf::new(e, name, KV_E4M3, 0, 8, 1, 0, 512, 32, 10, 80);
+      "att_vllm_d64_perf": begin
+        t = att_test_perf::new(e, name, KV_E4M3, 0, 8, 1, 0, 4096, 1, 0, 0, 0, 0, 8);
+      end
       "att_latency": t = att_test_perf::new(e, name, KV_E4M3, 1, 8, 1, 0, 64, 1, 0, 0, 1800);
       "att_order_a2": t = att_test_order::new(e, name, "a2");
       "att_order_rollback": t = att_test_order::new(e, name, "rollback");

@@ -224,6 +224,7 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 | The same with a BF16 cache and R = 16 (G = 8, T = 2, causal) | ≥ 85% | 96.5% | `make test-att-perf` (`att_decode_bf16_r16_perf`) |
 | 32 jobs of L = 512 for different sequences, R = 8, D = 128, E4M3, 10% random ready deassertion on every channel | ≥ 80% | 88.1% | `make test-att-perf` (`att_batch_perf`) |
 | Decode, L = 4,096, R = 8, D = 128, BF16 cache | | 98.1% | `make test-att-perf` (`att_decode_bf16_perf`) |
+| Decode, L = 4,096, R = 8, D = 64, E4M3, P = 16, vLLM layout with eight heads in each token slot (2-beat rows), review case A6 | | 93.4% | `make test-att-perf` (`att_vllm_d64_perf`) |
 | L = 64, R = 8, D = 128, E4M3, BF16 out, to irq | ≤ 1,800 cycles | 1,971 cycles (missed) | `make test` (`att_latency`, known-issues list) |
 | Ordering model, three jobs on one page, 864 job shapes | no error, no deadlock, within 5 minutes | 2,478,012 states, no error, liveness holds, in 82 s; finds the deadlock of review case A2 with the last-V rule removed | `make model` |
 
