@@ -101,6 +101,7 @@ class att_job_coverage;
   bit [4:0] k_classes;
   bit [4:0] v_classes;
   bit [3:0] result_classes;
+  bit [3:0] fp8_classes;
 
   // memory for the value classes, and the pages that earlier jobs read
   static mem_image image;
@@ -172,9 +173,12 @@ class att_job_coverage;
       wildcard bins nan = {4'b???1}; wildcard bins infinity = {4'b??1?};
       wildcard bins subnormal = {4'b?1??}; wildcard bins zero = {4'b1???};
     }
-    format_by_output: cross format, output_format, mode;
-    format_by_v_values: cross format, v_values;
-    format_by_k_values: cross format, k_values;
+    format_by_output: cross format, output_format;
+    format_by_mode: cross format, mode;
+    fp8_values: coverpoint fp8_classes {
+      wildcard bins e4m3_nan = {4'b???1}; wildcard bins e5m2_infinity = {4'b??1?};
+      wildcard bins e4m3_subnormal = {4'b?1??}; wildcard bins e5m2_subnormal = {4'b1???};
+    }
     mask_by_tokens: cross mask, token_count_point;
     mask_by_slice: cross mask, offset_slice;
     format_by_v_scale: cross format, v_scale_range;
@@ -250,6 +254,7 @@ class att_job_coverage;
     k_classes = 0;
     v_classes = 0;
     result_classes = 0;
+    fp8_classes = 0;
     shared_page = 0;
     if (image == null) return;
     for (int unsigned r = 0; r < j.rows(); r++)
@@ -272,6 +277,16 @@ class att_job_coverage;
         k_classes |= classify(code_at(k_row, d, j.kv_format), j.kv_format);
         v_classes |= classify(code_at(v_row, d, j.kv_format), j.kv_format);
       end
+    end
+
+    // NaN, infinity and subnormals of the FP8 formats, in K or V
+    if (j.kv_format == KV_E4M3) begin
+      fp8_classes[0] = k_classes[0] | v_classes[0];
+      fp8_classes[2] = k_classes[2] | v_classes[2];
+    end
+    if (j.kv_format == KV_E5M2) begin
+      fp8_classes[1] = k_classes[1] | v_classes[1];
+      fp8_classes[3] = k_classes[2] | v_classes[2];
     end
 
     // pages are known by their K address, so that two heads of one page
