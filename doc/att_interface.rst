@@ -480,17 +480,18 @@ Overflow is judged from the largest magnitude that a block sum or the
 accumulator of row r and dimension d can reach,
 
     A = min(2^(2σ) · (1 + 3b · 2^-24) · W + 2^-14 · n · Vmax,
-            (1 + 3b · 2^-24) · Σ_t |v[t,d]|),
+            (1 + 3b · 2^-24) · Σ_t |v[t,d]|).
 
-where W is the largest, over the blocks the row sees, of the sum of
+W is the largest, over the blocks that the row sees, of the sum of
 2^(s64[r,t] − m64) · |v[t,d]| over the visible positions with a finite score
-up to and including that block, m64 being the float64 running maximum after
-it, and the last sum runs over the same positions of the whole job. When A reaches the FP32 overflow threshold 2^128 · (1 − 2^-25), the
-element may be an infinity of either sign or NaN. Otherwise an element whose
-O64 is finite may be an infinity of the sign of O64 when the result itself
-can overflow. In normalized mode that is when |O64| + bound reaches the
-threshold of the output format (2^128 · (1 − 2^-9) for BF16), and in partial
-mode when |V scale| · A reaches the FP32 threshold.
+up to and including that block, where m64 is the float64 running maximum
+after the block. The sum over t in the second form runs over all of those
+positions. When A reaches the FP32 overflow threshold 2^128 · (1 − 2^-25),
+the element may be an infinity of either sign or NaN. Otherwise an element
+whose O64 is finite may be an infinity of the sign of O64 when the result
+itself can overflow. In normalized mode that is when |O64| + bound reaches
+the threshold of the output format (2^128 · (1 − 2^-9) for BF16), and in
+partial mode when |V scale| · A reaches the FP32 threshold.
 
 The terms follow from the steps of Numerics. Truncating Q and K to 15
 magnitude bits moves each product by less than the σ term, the two score
@@ -503,9 +504,10 @@ correction by 2^-14. Truncating V moves every element by less than
 
 Results in the subnormal range lose that relative accuracy. A rounding there
 errs by up to 2^-150 absolute. The value path rounds three times per visible
-block (the block sum, the corrected accumulator and the sum), each error is
-then multiplied by corrections of at most 1 and by at most |V scale| at the
-output, which gives 3b · 2^-150 · |V scale|. In normalized mode f is
+block (the block sum, the corrected accumulator and the sum). Each error is
+then multiplied by corrections of at most 1 and by about |V scale| or less at
+the output, which gives 3b · 2^-150 · |V scale|, within the term
+2^-149 · 2b · |V scale|. In normalized mode f is
 subnormal when V scale · ρ is below 2^-126, and its error of 2^-150 is
 multiplied by |acc| ≤ l · Vmax, which 2^-149 · l64 · Vmax covers while the
 engine's l is below 2 · l64. The rounding of O adds 2^-150, and that of a
@@ -514,12 +516,11 @@ BF16 subnormal 2^-134.
 The unnormalized weights of A are off by at most a factor of 2^(2σ), each p
 by at most 3 · 2^-16, and each of the 3b roundings of a block sum or of the
 accumulator by 2^-24 relative, while truncating V only reduces magnitudes.
-The second form holds because no p or correction exceeds 1, and it keeps A
-finite when σ is large.
-No block sum or accumulator can overflow while A is below the threshold. Once
-one has, an infinite accumulator stays infinite under the correction and
-meets later block sums of either sign, so the result may be an infinity of
-either sign or NaN.
+The second form holds because no p and no correction exceeds 1, and it keeps
+A finite when σ is large. No block sum or accumulator can overflow while A is
+below the threshold. Once one has, the infinite accumulator stays infinite
+under the correction and can meet a later block sum of the other sign, so the
+result may be an infinity of either sign or NaN.
 
 Ordering and memory access
 --------------------------
