@@ -154,14 +154,14 @@ class att_test_special extends att_test_base;
     // the last eight rises there
     j = make(KV_BF16, 0, 1, 0, 1, 16, 40, 0, 40);
     positive_q(j);
-    fill_k(j, 36, 16'h3F00);
+    fill_k(j, 36, 16'h4000);
     jobs.push_back(j);
 
     // the maximum rises in block 3 and again in the last block
     j = make(KV_E5M2, 1, 0, 1, 8, 1, 100, 0, 100);
     positive_q(j);
-    fill_k(j, 50, 16'h003C);
-    fill_k(j, 97, 16'h003E);
+    fill_k(j, 50, 16'h0040);
+    fill_k(j, 97, 16'h0041);
     jobs.push_back(j);
   endtask
 

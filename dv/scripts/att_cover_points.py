@@ -22,8 +22,8 @@ def bins(files):
                 fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
                 if fields.get("t") != "covergroup" or "/dv/att/" not in "/" + fields.get("f", ""):
                     continue
-                point = fields["page"].split("/", 1)[-1]
-                total[(point, fields.get("h", ""))] += int(match.group(2))
+                group = fields["page"].split("/", 1)[-1].replace("__vlAnonCG_", "")
+                total[(group, fields.get("h", "").replace("__vlAnonCG_", ""))] += int(match.group(2))
     return total
 
 
@@ -38,8 +38,12 @@ def main():
         print("cover points: no covergroup bins in the coverage data")
         return 1
     missed = sorted(key for key, count in total.items() if count == 0)
-    for point, name in missed:
-        print(f"MISSED {point} {name}")
+    for _, name in missed:
+        print(f"MISSED {name}")
+    for group in sorted({group for group, _ in total}):
+        hit = sum(1 for key, count in total.items() if key[0] == group and count)
+        size = sum(1 for key in total if key[0] == group)
+        print(f"cover points: {group} {hit} of {size} bins hit")
     print(f"cover points: {len(total) - len(missed)} of {len(total)} bins hit in {len(files)} runs")
     return 1 if missed else 0
 
