@@ -50,13 +50,24 @@ Every test starts from random initial state (``+verilator+rand+reset+2``),
 runs with the bound checkers of every unit and of the AXI master, and writes
 each job to a file for ``dv/scripts/check_att_float64.py``. The float64 check
 fails a test on any element outside the bound or any mismatch of NaN or
-infinity in class and sign. It takes σ over the positions with a finite
-score, and the job builder keeps V below 2^40 and the V scale at 2^-8 or more,
-because the bound has no term for an overflowing accumulator or for
-subnormal results. The bound is loose (it charges every Q and K element a
-whole unit of truncation), so the bit-exact scoreboard is the check that
-finds small errors. The largest error seen in the regression is 0.43 of the
-bound.
+infinity in class and sign that the bound's overflow rules do not allow. It
+takes σ over the positions with a finite score. The job builder draws V up to
+the largest finite value of each format and V scales down to the smallest
+normal FP32, so that block sums and accumulators overflow and results fall
+into the subnormal range. The bound is loose (it charges every Q and K
+element a whole unit of truncation), so the bit-exact scoreboard is the
+check that finds small errors. The largest error seen in the regression is
+0.32 of the bound.
+
+A test can also write a file ``merge_<n>.txt`` into its dump folder that
+names one normalized job over a whole slice and partial jobs over pieces of
+it, with the same Q rows and scales. The script merges the pieces' outputs
+with their (m, l) in float64, as software would, and compares the result
+with the float64 result of the whole job within its bound and with the
+engine's output of the whole job within twice the bound. k is taken as the
+number of blocks the row sees in both, because every piece adds one
+rescaling. The pieces start at multiples of 16, so their blocks are those of
+the whole job.
 
 The model is itself checked by ``make test-att-model``: 13 hand-worked jobs
 with exact expected bits (identity, equal scores, causal masks, an unseen
@@ -96,6 +107,45 @@ measurements.
    * - ``att_random``, ``att_random_long``
      - Constrained-random jobs over every KV format, D, P, G, T, causal and
        partial mode, fence, and special values in Q, K and V
+   * - ``att_random_fields``, ``att_random_fields_append``
+     - Constrained-random jobs over every descriptor field: slices up to
+       2^20 − 1 positions into a sequence, unused bases and strides left at
+       random, V up to the largest finite value, V scales down to the
+       smallest normal FP32, and append in the second test
+   * - ``att_merge``
+     - Slices of one sequence as partial jobs, merged by the float64 script
+       and compared with one normalized job over the whole sequence, in four
+       groups over every KV format, one of them causal with T = 4
+   * - ``att_prefix_share``
+     - Two sequences that share the pages of their first 128 positions, read
+       by four jobs in flight together, on each KV format
+   * - ``att_mixed_jobs``
+     - Twelve jobs queued at once that change D, KV format, output format
+       and mode from one to the next
+   * - ``att_sweep``
+     - Every G × T split with R up to 16 (50 jobs), with D of 64, 128 and 256
+       and P of 16 to 256 in turn, so that every pair of D and P is met. Each
+       slice crosses a page boundary, and Q and O rows are placed head-major
+       or token-major with padding.
+   * - ``att_causal_slices``
+     - Causal jobs with T of 2 to 16 over slices with S > 0 that end at Lseq
+       or before it, and a partial job in which the first two tokens see no
+       position
+   * - ``att_special_nan_inf``
+     - Infinite and NaN queries, a NaN key seen only by the later tokens,
+       infinite keys against negative, positive and zero queries, a −inf
+       score with an infinite value, infinities of one sign and of both in
+       one dimension (inside a block and across blocks), and values at the
+       largest finite BF16 whose block sums overflow
+   * - ``att_special_softmax``
+     - Scores 20 and more below the maximum (P = 0) and 19.5 below it, equal
+       scores, tokens that see no position of a block, and a maximum that
+       rises in a middle block and again in the last one
+   * - ``att_special_fp8``
+     - E4M3 and E5M2 caches with V scales: subnormal keys and values, E4M3
+       NaN in K and V, E5M2 infinities of both signs, a −inf score with an
+       infinite value, and V scales of 2^-120 and the smallest normal FP32,
+       which make f and O subnormal
    * - ``att_append``, ``att_random_append``
      - Append, including an append job after another and appended positions
        that the job reads
@@ -114,6 +164,10 @@ measurements.
      - The L = 64 job against its 1,800-cycle target
    * - ``att_decode_*_perf``, ``att_batch_perf``
      - The read-port targets (``make test-att-perf``)
+   * - ``att_vllm_d64_perf``
+     - The read-port figure of review case A6: L = 4,096 at P = 16 with eight
+       heads in every token slot, so that each K or V row is a 2-beat burst,
+       D = 64, E4M3, R = 8 (``make test-att-perf``)
 
 The read port is busy in a cycle with an R handshake. The measurement window
 opens when the RING_TAIL write is accepted and closes at the first cycle
@@ -124,6 +178,71 @@ and write other than the O write of ``att_order_a5`` (codes 0x10 to 0x1A), a
 page address past 2^48 (0x16), review case A3, and line, branch and cover
 point coverage of the attention RTL. Each ``att_order_*`` test runs on one
 seed.
+
+Cover points
+------------
+
+The environment samples ``job_cg`` of ``att_job_coverage`` once for every
+job that the reference model computes. The value and result classes are read
+from the job's Q, K and V codes in memory and from the model's O elements.
+Every top-level build of ``make test`` counts the bins, and
+``dv/scripts/att_cover_points.py build/att_tb`` sums them over the runs that
+``make test`` left and names every bin that was never hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - ``format``, ``output_format``, ``mode``, ``mask``
+     - Each KV format, FP32 and BF16 output, normalized and partial, without
+       and with the causal mask
+   * - ``append_flag``, ``fence_flag``
+     - Off and on
+   * - ``row_count``
+     - R of 1, 2 to 7, 8, 9 to 15 and 16
+   * - ``group_size``, ``token_count_point``
+     - G and T of 1, 2 to 15 and 16
+   * - ``head_dim``, ``page_size``
+     - Each D and each P
+   * - ``slice_length``
+     - L of 1, 2 to 15, 16, 17, 18 to 256 and above 256
+   * - ``offset_slice``, ``slice_position``
+     - S of 0, 16 to 4,095, and 4,096 or more
+   * - ``sequence_size``
+     - Lseq up to 256, up to 4,096, below 2^19, and 2^19 or more
+   * - ``v_scale_range``, ``scale_sign``
+     - V scale of 1.0, of 2^-8 to 16, below 2^-8, and the smallest normal
+       FP32; a positive and a negative softmax scale
+   * - ``q_layout``, ``o_layout``
+     - Q and O rows placed token-major (the heads of one token adjacent) or
+       head-major (the tokens of one head adjacent)
+   * - ``heads_in_page``, ``crossing``, ``far``, ``page_shared``
+     - One and several heads per token slot, a K or V row across a 4 KB
+       boundary, page numbers below 2^16 and at or above it, and a page that
+       an earlier job read
+   * - ``row_unseen``, ``block_without_position``, ``row_nan``
+     - A row that sees no position, a row that sees no position of some
+       block, and a NaN row
+   * - ``q_values``
+     - A NaN, an infinite and a subnormal Q element
+   * - ``k_values``, ``v_values``
+     - A NaN, an infinite, a subnormal and a largest finite element
+   * - ``fp8_values``
+     - E4M3 NaN, E5M2 infinity, and subnormals of each FP8 format, in K or V
+   * - ``results``
+     - A NaN, an infinite, a subnormal and a zero O element
+   * - Crosses
+     - KV format × output format, KV format × mode, KV format × D,
+       mask × mode, D × P, mask × T, mask × S > 0, and KV format × V scale
+       range
+
+The memory model's ``error_cg`` and ``port_cg`` are counted by the same
+script. After the attention regression, long and known-issues lists of
+``make test`` (41 runs), every bin of ``job_cg`` (147) and of ``port_cg``
+(16) was hit, and 3 of the 14 bins of ``error_cg``. The regression injects
+only the SLVERR on an O write of ``att_order_a5``, so DECERR, read errors and
+errors on the other writes stay unhit until the error tests are written.
 
 Ordering model
 --------------
