@@ -224,6 +224,7 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 | The same with a BF16 cache and R = 16 (G = 8, T = 2, causal) | ≥ 85% | 96.5% | `make test-att-perf` (`att_decode_bf16_r16_perf`) |
 | 32 jobs of L = 512 for different sequences, R = 8, D = 128, E4M3, 10% random ready deassertion on every channel | ≥ 80% | 88.1% | `make test-att-perf` (`att_batch_perf`) |
 | Decode, L = 4,096, R = 8, D = 128, BF16 cache | | 98.1% | `make test-att-perf` (`att_decode_bf16_perf`) |
+| Decode, L = 4,096, R = 8, D = 64, E4M3, P = 16, vLLM layout with eight heads in each token slot (2-beat rows), review case A6 | | 93.4% | `make test-att-perf` (`att_vllm_d64_perf`) |
 | L = 64, R = 8, D = 128, E4M3, BF16 out, to irq | ≤ 1,800 cycles | 1,971 cycles (missed) | `make test` (`att_latency`, known-issues list) |
 | Ordering model, three jobs on one page, 864 job shapes | no error, no deadlock, within 5 minutes | 2,478,012 states, no error, liveness holds, in 82 s; finds the deadlock of review case A2 with the last-V rule removed | `make model` |
 
@@ -303,9 +304,6 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   O write (codes 0x10 to 0x1A), a page address past 2^48 (0x16), and review
   case A3 (an unseen row in partial mode after a job that leaves large
   values in the accumulator).
-- The float64 check's bound has no term for an overflowing accumulator or
-  for subnormal results, so the job builder keeps V below 2^40 and the V
-  scale at 2^-8 or more.
 - The ring buffer commits a written beat within 4 cycles, which the walker's
   announcement of a block relies on. This rests on the unit's bound checker
   and its runs, not on a proof.
