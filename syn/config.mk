@@ -67,6 +67,12 @@ ifneq ($(filter $(UNIT),bmx_spad bmx_top),)
 export SYNTH_MEMORY_MAX_BITS = 8192
 endif
 
+# the value unit's sums of its 32 cells (32 x 152 bits) are register arrays
+# that every cycle reads and writes in parallel, so they stay flip-flops
+ifneq ($(filter $(UNIT),bmx_att_pv bmx_att_top),)
+export SYNTH_MEMORY_MAX_BITS = 8192
+endif
+
 # units made mostly of macros need room around them
 ifneq ($(filter $(UNIT),bmx_spad bmx_racc bmx_row_acc bmx_epi bmx_axi),)
 export CORE_UTILIZATION = 30
