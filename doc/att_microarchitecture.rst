@@ -520,7 +520,9 @@ Score unit
 ``bmx_att_qk`` contains the issue logic (``bmx_att_qk_issue``), the Q buffer
 (``bmx_att_qk_qbuf``), 8 dot-product lanes (``bmx_att_qk_lane``) and the
 rounding stage (``bmx_att_qk_score``, two ``bmx_att_qk_round`` pipes and two
-``bmx_epi_fp_mul``).
+``bmx_epi_fp_mul``). Each ``bmx_att_qk_round`` is the five-stage FP32
+rounding pipeline of the row accumulate units (``bmx_fp32_round``) at a width
+of 40 bits, with its flush and INT32 pass-through tied low.
 
 Lane i of the Q buffer holds rows i and i + 8 of both contexts, word
 32·ctx + 16·floor(r/8) + beat holding dimensions 16·beat to 16·beat + 15 of

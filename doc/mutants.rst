@@ -134,6 +134,11 @@ Row 31 stays in bmx_epi, on a new line number, after the same split of the
 epilogue. The rows of both units were run again
 (``scripts/mutant_run.py 12 13 14 29 31``). Rows 12, 13, 29 and 31 were killed
 by the tests listed for them, and row 14 stays waived.
+Rows 16 and 18 moved with their lines into bmx_fp32_round, the rounding
+pipeline that the row accumulate units and the attention score unit now
+share, with the same old and new text. Both were run again
+(``scripts/mutant_run.py 16 18``). Row 16 is still equivalent under
+``eqy bmx_racc_convert``, and row 18 was killed by the test listed for it.
 
 A top-level mutant test runs with two watchdogs of the testbench: a cycle
 limit of 400,000 cycles, about six times the longest test of the table
@@ -209,7 +214,7 @@ drawn from the same stratum (control, other units).
      - waived (see below)
    * - 16
      - racc
-     - subnormal shift clamp > to >= (``bmx_racc_convert.v``)
+     - subnormal shift clamp > to >= (``bmx_fp32_round.v``)
      - equivalent (eqy), ``eqy bmx_racc_convert``
    * - 17
      - racc
@@ -217,7 +222,7 @@ drawn from the same stratum (control, other units).
      - killed, ``dv/unit/racc/run.sh random``
    * - 18
      - racc
-     - sign of infinity arms swapped (``bmx_racc_convert.v``)
+     - sign of infinity arms swapped (``bmx_fp32_round.v``)
      - killed, ``dv/unit/racc/run.sh random``
    * - 19
      - array

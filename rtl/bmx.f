@@ -30,6 +30,7 @@ rtl/bmx_host_regs.v
 rtl/bmx_kp_table.v
 rtl/bmx_mac_cell.v
 rtl/bmx_racc.v
+rtl/bmx_fp32_round.v
 rtl/bmx_racc_convert.v
 rtl/bmx_racc_drain.v
 rtl/bmx_racc_fp_add.v

@@ -12,6 +12,7 @@ rtl/bmx_host_mul.v
 rtl/bmx_host_extent.v
 rtl/bmx_racc_fp_add.v
 rtl/bmx_racc_lzc.v
+rtl/bmx_fp32_round.v
 rtl/bmx_racc_convert.v
 rtl/bmx_epi_fp_mul.v
 rtl/bmx_epi_int_round.v

@@ -22,14 +22,10 @@ module bmx_racc_convert #(
 );
 
   localparam SUM_W = `BMX_GSUM_W;
-  localparam ACC_W = `BMX_ACC_W;
   localparam EXP_W = 11;
-  localparam EXP_FIELD_W = 8;
   localparam FMT_W = `BMX_GRP_FMT_W;
   localparam SCALE_W = `BMX_SCALE_W;
   localparam LZ_W = 7;
-  localparam SIG_W = 24;
-  localparam FRAC_W = 23;
   localparam [FMT_W-1:0] FMT_INT8 = `BMX_GRP_INT8;
   localparam [FMT_W-1:0] FMT_E4M3 = `BMX_GRP_E4M3;
   localparam [FMT_W-1:0] FMT_E5M2 = `BMX_GRP_E5M2;
@@ -39,23 +35,8 @@ module bmx_racc_convert #(
   localparam [EXP_W-1:0] TOP_E4M3 = 11'h7A4;
   localparam [EXP_W-1:0] TOP_E5M2 = 11'h7A6;
   localparam [EXP_W-1:0] TOP_MXFP4 = 11'h7B4;
-  localparam [EXP_W-1:0] EXP_ONE = 11'd1;
-  localparam [EXP_W-1:0] EXP_MAX = 11'd255;
-  localparam SHIFT_W = 5;
-  localparam [EXP_W-1:0] SUB_SHIFT_MAX = 11'd26;
-  localparam [EXP_FIELD_W-1:0] EXP_ONES = {EXP_FIELD_W{1'b1}};
 
-  // stage 1: magnitude, exponent base and special values
-  reg             s1_valid_reg;
-  reg [TAG_W-1:0] s1_tag_reg;
-  reg             s1_int_reg;
-  reg [ACC_W-1:0] s1_int_value_reg;
-  reg             s1_sign_reg;
-  reg [SUM_W-1:0] s1_mag_reg;
-  reg [EXP_W-1:0] s1_top_reg;
-  reg             s1_nan_reg;
-  reg             s1_inf_reg;
-
+  // exponent of the group from the format and both block scales
   reg [EXP_W-1:0] top_base;
 
   always @(*) begin
@@ -66,218 +47,30 @@ module bmx_racc_convert #(
     endcase
   end
 
-  wire in_inf = in_pinf || in_ninf;
   wire scale_nan = (in_ascale == `BMX_E8M0_NAN) || (in_bscale == `BMX_E8M0_NAN);
-
-  wire s1_int_next = (in_fmt == FMT_INT8);
-  wire [ACC_W-1:0] s1_int_value_next = in_sum[ACC_W-1:0];
-  wire s1_sign_next = in_inf ? in_ninf : in_sum[SUM_W-1];
-  wire [SUM_W-1:0] s1_mag_next = in_sum[SUM_W-1] ? (~in_sum + 1'b1) : in_sum;
-  wire [EXP_W-1:0] s1_top_next = {{(EXP_W - SCALE_W) {1'b0}}, in_ascale} +
+  wire [EXP_W-1:0] top = {{(EXP_W - SCALE_W) {1'b0}}, in_ascale} +
       {{(EXP_W - SCALE_W) {1'b0}}, in_bscale} + top_base;
-  wire s1_nan_next = in_nan || (in_pinf && in_ninf) || scale_nan;
-  wire s1_inf_next = in_inf;
 
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      s1_valid_reg <= 1'b0;
-    end else begin
-      s1_valid_reg <= in_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    s1_tag_reg       <= in_tag;
-    s1_int_reg       <= s1_int_next;
-    s1_int_value_reg <= s1_int_value_next;
-    s1_sign_reg      <= s1_sign_next;
-    s1_mag_reg       <= s1_mag_next;
-    s1_top_reg       <= s1_top_next;
-    s1_nan_reg       <= s1_nan_next;
-    s1_inf_reg       <= s1_inf_next;
-  end
-
-  // stage 2: leading zeros
-  reg              s2_valid_reg;
-  reg  [TAG_W-1:0] s2_tag_reg;
-  reg              s2_int_reg;
-  reg  [ACC_W-1:0] s2_int_value_reg;
-  reg              s2_sign_reg;
-  reg  [SUM_W-1:0] s2_mag_reg;
-  reg  [EXP_W-1:0] s2_top_reg;
-  reg  [EXP_W-1:0] s2_sub_base_reg;
-  reg  [ LZ_W-1:0] s2_lz_reg;
-  reg              s2_zero_reg;
-  reg              s2_nan_reg;
-  reg              s2_inf_reg;
-
-  wire [ LZ_W-1:0] s2_lz_next;
-  wire             s2_zero_next;
-
-  bmx_racc_lzc #(
-      .WIDTH  (SUM_W),
-      .COUNT_W(LZ_W)
-  ) u_lzc (
-      .value(s1_mag_reg),
-      .count(s2_lz_next),
-      .zero (s2_zero_next)
+  bmx_fp32_round #(
+      .TAG_W(TAG_W),
+      .SUM_W(SUM_W),
+      .LZ_W (LZ_W)
+  ) u_round (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (in_valid),
+      .in_tag   (in_tag),
+      .in_int   (in_fmt == FMT_INT8),
+      .in_sum   (in_sum),
+      .in_top   (top),
+      .in_nan   (in_nan || scale_nan),
+      .in_pinf  (in_pinf),
+      .in_ninf  (in_ninf),
+      .out_valid(out_valid),
+      .out_tag  (out_tag),
+      .out_value(out_value),
+      .busy     (busy)
   );
-
-  wire [EXP_W-1:0] s2_sub_base_next = EXP_ONE - s1_top_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      s2_valid_reg <= 1'b0;
-    end else begin
-      s2_valid_reg <= s1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    s2_tag_reg       <= s1_tag_reg;
-    s2_int_reg       <= s1_int_reg;
-    s2_int_value_reg <= s1_int_value_reg;
-    s2_sign_reg      <= s1_sign_reg;
-    s2_mag_reg       <= s1_mag_reg;
-    s2_top_reg       <= s1_top_reg;
-    s2_sub_base_reg  <= s2_sub_base_next;
-    s2_lz_reg        <= s2_lz_next;
-    s2_zero_reg      <= s2_zero_next;
-    s2_nan_reg       <= s1_nan_reg;
-    s2_inf_reg       <= s1_inf_reg;
-  end
-
-  // stage 3: normalize, exponent and subnormal shift
-  reg              s3_valid_reg;
-  reg  [TAG_W-1:0] s3_tag_reg;
-  reg              s3_int_reg;
-  reg  [ACC_W-1:0] s3_int_value_reg;
-  reg              s3_sign_reg;
-  reg  [SUM_W-1:0] s3_norm_reg;
-  reg  [EXP_W-1:0] s3_exp_reg;
-  reg  [EXP_W-1:0] s3_sub_shift_reg;
-  reg              s3_zero_reg;
-  reg              s3_nan_reg;
-  reg              s3_inf_reg;
-
-  wire [EXP_W-1:0] lz_wide = {{(EXP_W - LZ_W) {1'b0}}, s2_lz_reg};
-  wire [SUM_W-1:0] s3_norm_next = s2_mag_reg << s2_lz_reg;
-  wire [EXP_W-1:0] s3_exp_next = s2_top_reg - lz_wide;
-  wire [EXP_W-1:0] s3_sub_shift_next = s2_sub_base_reg + lz_wide;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      s3_valid_reg <= 1'b0;
-    end else begin
-      s3_valid_reg <= s2_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    s3_tag_reg       <= s2_tag_reg;
-    s3_int_reg       <= s2_int_reg;
-    s3_int_value_reg <= s2_int_value_reg;
-    s3_sign_reg      <= s2_sign_reg;
-    s3_norm_reg      <= s3_norm_next;
-    s3_exp_reg       <= s3_exp_next;
-    s3_sub_shift_reg <= s3_sub_shift_next;
-    s3_zero_reg      <= s2_zero_reg;
-    s3_nan_reg       <= s2_nan_reg;
-    s3_inf_reg       <= s2_inf_reg;
-  end
-
-  // stage 4: subnormal shift with sticky, overflow
-  reg s4_valid_reg;
-  reg [TAG_W-1:0] s4_tag_reg;
-  reg s4_int_reg;
-  reg [ACC_W-1:0] s4_int_value_reg;
-  reg s4_sign_reg;
-  reg [EXP_FIELD_W-1:0] s4_exp_field_reg;
-  reg [FRAC_W-1:0] s4_frac_reg;
-  reg s4_guard_reg;
-  reg s4_sticky_reg;
-  reg s4_zero_reg;
-  reg s4_nan_reg;
-  reg s4_inf_reg;
-
-  wire exp_negative = s3_exp_reg[EXP_W-1];
-  wire subnormal = exp_negative || (s3_exp_reg == {EXP_W{1'b0}});
-  wire overflow = !exp_negative && (s3_exp_reg >= EXP_MAX);
-  wire [SHIFT_W-1:0] sub_shift_clamped = (s3_sub_shift_reg > SUB_SHIFT_MAX) ?
-      SUB_SHIFT_MAX[SHIFT_W-1:0] : s3_sub_shift_reg[SHIFT_W-1:0];
-  wire [SHIFT_W-1:0] right_shift = subnormal ? sub_shift_clamped : {SHIFT_W{1'b0}};
-  wire [SUM_W-1:0] shifted = s3_norm_reg >> right_shift;
-  wire [SUM_W-1:0] lost_mask = ~({SUM_W{1'b1}} << right_shift);
-  wire lost = |(s3_norm_reg & lost_mask);
-
-  wire [EXP_FIELD_W-1:0] s4_exp_field_next = subnormal ? {EXP_FIELD_W{1'b0}} :
-      s3_exp_reg[EXP_FIELD_W-1:0];
-  wire [FRAC_W-1:0] s4_frac_next = shifted[SUM_W-2-:FRAC_W];
-  wire s4_guard_next = shifted[SUM_W-1-SIG_W];
-  wire s4_sticky_next = (|shifted[SUM_W-2-SIG_W:0]) || lost;
-  wire s4_inf_next = s3_inf_reg || (overflow && !s3_zero_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      s4_valid_reg <= 1'b0;
-    end else begin
-      s4_valid_reg <= s3_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    s4_tag_reg       <= s3_tag_reg;
-    s4_int_reg       <= s3_int_reg;
-    s4_int_value_reg <= s3_int_value_reg;
-    s4_sign_reg      <= s3_sign_reg;
-    s4_exp_field_reg <= s4_exp_field_next;
-    s4_frac_reg      <= s4_frac_next;
-    s4_guard_reg     <= s4_guard_next;
-    s4_sticky_reg    <= s4_sticky_next;
-    s4_zero_reg      <= s3_zero_reg;
-    s4_nan_reg       <= s3_nan_reg;
-    s4_inf_reg       <= s4_inf_next;
-  end
-
-  // stage 5: round to nearest even and pack
-  reg s5_valid_reg;
-  reg [TAG_W-1:0] s5_tag_reg;
-  reg [ACC_W-1:0] s5_value_reg;
-  reg [ACC_W-1:0] s5_value_next;
-
-  wire round_up = s4_guard_reg && (s4_sticky_reg || s4_frac_reg[0]);
-  wire [ACC_W-2:0] rounded = {s4_exp_field_reg, s4_frac_reg} + {{(ACC_W - 2) {1'b0}}, round_up};
-
-  always @(*) begin
-    if (s4_int_reg) begin
-      s5_value_next = s4_int_value_reg;
-    end else if (s4_nan_reg) begin
-      s5_value_next = `BMX_FP32_QNAN;
-    end else if (s4_inf_reg) begin
-      s5_value_next = {s4_sign_reg, EXP_ONES, {FRAC_W{1'b0}}};
-    end else if (s4_zero_reg) begin
-      s5_value_next = {ACC_W{1'b0}};
-    end else begin
-      s5_value_next = {s4_sign_reg, rounded};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      s5_valid_reg <= 1'b0;
-    end else begin
-      s5_valid_reg <= s4_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    s5_tag_reg   <= s4_tag_reg;
-    s5_value_reg <= s5_value_next;
-  end
-
-  assign out_valid = s5_valid_reg;
-  assign out_tag = s5_tag_reg;
-  assign out_value = s5_value_reg;
-  assign busy = s1_valid_reg || s2_valid_reg || s3_valid_reg || s4_valid_reg || s5_valid_reg;
 
 endmodule

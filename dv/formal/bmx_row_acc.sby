@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang bmx_row_acc.v bmx_racc_convert.v bmx_racc_fp_add.v bmx_racc_lzc.v bmx_ram_sp.v bmx_fifo.v bmx_row_acc_formal.sv --top bmx_row_acc_formal
+read_slang bmx_row_acc.v bmx_racc_convert.v bmx_fp32_round.v bmx_racc_fp_add.v bmx_racc_lzc.v bmx_ram_sp.v bmx_fifo.v bmx_row_acc_formal.sv --top bmx_row_acc_formal
 prep -top bmx_row_acc_formal
 flatten
 select -set cone t:$check t:$assert %u t:$assume %u %ci*
@@ -28,6 +28,7 @@ setundef -anyseq
 [files]
 rtl/bmx_row_acc.v
 rtl/bmx_racc_convert.v
+rtl/bmx_fp32_round.v
 rtl/bmx_racc_fp_add.v
 rtl/bmx_racc_lzc.v
 rtl/bmx_ram_sp.v

@@ -70,7 +70,7 @@ unit_racc() {
   seeds=${SEEDS:-"1 2"}
   build_bench "$build" tb_racc --unroll-count 8 -CFLAGS -O1 \
     rtl/bmx_fifo.v rtl/bmx_ram_sp.v \
-    rtl/bmx_racc_lzc.v rtl/bmx_racc_convert.v rtl/bmx_racc_fp_add.v \
+    rtl/bmx_racc_lzc.v rtl/bmx_racc_convert.v rtl/bmx_fp32_round.v rtl/bmx_racc_fp_add.v \
     rtl/bmx_row_acc.v rtl/bmx_racc_drain.v rtl/bmx_racc.v \
     dv/checkers/bmx_racc_checker.sv \
     dv/unit/racc/racc_model_pkg.sv dv/unit/racc/tb_racc.sv || return 1
