@@ -376,8 +376,12 @@ replaces the one held. From the cycle after the error the failed tag and
 all later valid tags are poisoned, ``seq_error`` is high, the walker is
 offered nothing, and each job the host offers is taken and discarded.
 
-The states RUN, DRAIN, FLUSH and REPORT follow the matrix engine's
-sequencer. DRAIN lets the earlier jobs complete and waits until all valid
+The states RUN, DRAIN, FLUSH and REPORT are those of the matrix engine's
+sequencer. Both sequencers use the same tag ring (``bmx_seq_tags``), which
+holds the head, tail and count and the valid and walked bits, and the same
+error sequence (``bmx_seq_fail``), which holds the failed job, the poison,
+the abort, the owed records, the state and the done.
+DRAIN lets the earlier jobs complete and waits until all valid
 tags are poisoned, nothing is on offer and all units have been idle for five
 cycles, and FLUSH then clears all tags, contexts and pointers, so tags restart
 at 0. An abort also clears the count of owed records and sends no done.

@@ -139,6 +139,11 @@ pipeline that the row accumulate units and the attention score unit now
 share, with the same old and new text. Both were run again
 (``scripts/mutant_run.py 16 18``). Row 16 is still equivalent under
 ``eqy bmx_racc_convert``, and row 18 was killed by the test listed for it.
+Rows 13 and 14 moved again with the same old and new text, row 13 into
+bmx_seq_tags and row 14 into bmx_seq_fail, the tag ring and the error
+sequence that the matrix and attention sequencers now share. Row 13 was run
+again (``scripts/mutant_run.py 13 14``) and killed by ``int8_edges``. The
+runner does not run row 14, which stays waived.
 
 A top-level mutant test runs with two watchdogs of the testbench: a cycle
 limit of 400,000 cycles, about six times the longest test of the table
@@ -206,11 +211,11 @@ drawn from the same stratum (control, other units).
      - killed, ``int8_blocks``
    * - 13
      - seq
-     - job table head never advances (``bmx_seq_jobs.v``)
+     - job table head never advances (``bmx_seq_tags.v``)
      - killed (watchdog), ``int8_edges``
    * - 14
      - seq
-     - good record count cleared without a flush (``bmx_seq_retire.v``)
+     - good record count cleared without a flush (``bmx_seq_fail.v``)
      - waived (see below)
    * - 16
      - racc

@@ -40,7 +40,9 @@ rtl/bmx_ram_sp.v
 rtl/bmx_row_acc.v
 rtl/bmx_seq_shape.v
 rtl/bmx_seq_jobs.v
+rtl/bmx_seq_tags.v
 rtl/bmx_seq_retire.v
+rtl/bmx_seq_fail.v
 rtl/bmx_seq_load.v
 rtl/bmx_seq_cmp.v
 rtl/bmx_seq_drain.v

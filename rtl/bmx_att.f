@@ -46,6 +46,8 @@ rtl/bmx_att_qk_round.v
 rtl/bmx_att_qk_score.v
 rtl/bmx_att_rcp_table.v
 rtl/bmx_att_seq.v
+rtl/bmx_seq_fail.v
+rtl/bmx_seq_tags.v
 rtl/bmx_att_softmax.v
 rtl/bmx_att_softmax_exp2.v
 rtl/bmx_att_softmax_sum.v

@@ -46,7 +46,6 @@ module bmx_seq_jobs (
 
   localparam JOBS = `BMX_JOBS;
   localparam JOB_W = `BMX_JOB_W;
-  localparam COUNT_W = JOB_W + 1;
   localparam TAIL_W = `BMX_ROW_W;
   localparam TILES_W = `BMX_TILES_W;
   localparam BLOCK_W = `BMX_BLOCK_W;
@@ -54,18 +53,11 @@ module bmx_seq_jobs (
   localparam WORDS_W = `BMX_BANK_AW;
 
   // job tags, allocated in turn
-  reg  [      JOB_W-1:0] head_reg;
-  reg  [      JOB_W-1:0] head_next;
-  reg  [      JOB_W-1:0] tail_reg;
-  reg  [      JOB_W-1:0] tail_next;
-  reg  [    COUNT_W-1:0] count_reg;
-  reg  [    COUNT_W-1:0] count_next;
-  reg  [       JOBS-1:0] tag_valid_reg;
-  reg  [       JOBS-1:0] tag_valid_next;
+  wire [      JOB_W-1:0] tail;
+  wire [       JOBS-1:0] tag_walked;
+  wire                   full;
   reg  [       JOBS-1:0] tag_ready_reg;
   reg  [       JOBS-1:0] tag_ready_next;
-  reg  [       JOBS-1:0] tag_walked_reg;
-  reg  [       JOBS-1:0] tag_walked_next;
 
   // job table
   reg  [     TAIL_W-1:0] job_m_reg                      [0:JOBS-1];
@@ -101,77 +93,61 @@ module bmx_seq_jobs (
   wire [ `BMX_DIM_W-1:0] desc_m = job_desc[`BMX_DESC_M];
   wire [ `BMX_DIM_W-1:0] desc_n = job_desc[`BMX_DESC_N];
   wire                   discard = !running;
-  assign job_ready = discard || (count_reg != JOBS[COUNT_W-1:0]);
+  assign job_ready = discard || !full;
   wire accept = job_valid && job_ready && running;
 
   // tags
-  always @(*) begin
-    head_next       = head_reg;
-    tail_next       = tail_reg;
-    count_next      = count_reg;
-    tag_valid_next  = tag_valid_reg;
-    tag_ready_next  = tag_ready_reg;
-    tag_walked_next = tag_walked_reg;
+  bmx_seq_tags u_tags (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .accept    (accept),
+      .done_good (done_good),
+      .flushing  (flushing),
+      .walk_take (walk_take),
+      .walk_job  (walk_job),
+      .head      (head),
+      .tail      (tail),
+      .tag_valid (tag_valid),
+      .tag_walked(tag_walked),
+      .full      (full),
+      .empty     (empty)
+  );
 
-    // a tag is walked once, so the loader never restarts the oldest job
-    // when it wraps onto it with four jobs inside
-    if (walk_take) begin
-      tag_walked_next[walk_job] = 1'b1;
-    end
+  // a tag is ready once its block shape is known
+  always @(*) begin
+    tag_ready_next = tag_ready_reg;
     if (accept) begin
-      tag_valid_next[tail_reg]  = 1'b1;
-      tag_ready_next[tail_reg]  = 1'b0;
-      tag_walked_next[tail_reg] = 1'b0;
-      tail_next                 = tail_reg + 1'b1;
+      tag_ready_next[tail] = 1'b0;
     end
     if (shape_valid) begin
       tag_ready_next[shape_job] = 1'b1;
     end
     if (done_good) begin
-      tag_valid_next[head_reg] = 1'b0;
-      tag_ready_next[head_reg] = 1'b0;
-      head_next                = head_reg + 1'b1;
+      tag_ready_next[head] = 1'b0;
     end
-    count_next = count_reg + {{JOB_W{1'b0}}, accept} - {{JOB_W{1'b0}}, done_good};
-
     if (flushing) begin
-      head_next       = {JOB_W{1'b0}};
-      tail_next       = {JOB_W{1'b0}};
-      count_next      = {COUNT_W{1'b0}};
-      tag_valid_next  = {JOBS{1'b0}};
-      tag_ready_next  = {JOBS{1'b0}};
-      tag_walked_next = {JOBS{1'b0}};
+      tag_ready_next = {JOBS{1'b0}};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_reg       <= {JOB_W{1'b0}};
-      tail_reg       <= {JOB_W{1'b0}};
-      count_reg      <= {COUNT_W{1'b0}};
-      tag_valid_reg  <= {JOBS{1'b0}};
-      tag_ready_reg  <= {JOBS{1'b0}};
-      tag_walked_reg <= {JOBS{1'b0}};
+      tag_ready_reg <= {JOBS{1'b0}};
     end else begin
-      head_reg       <= head_next;
-      tail_reg       <= tail_next;
-      count_reg      <= count_next;
-      tag_valid_reg  <= tag_valid_next;
-      tag_ready_reg  <= tag_ready_next;
-      tag_walked_reg <= tag_walked_next;
+      tag_ready_reg <= tag_ready_next;
     end
   end
 
   // job table
   always @(posedge clk) begin
     if (accept) begin
-      job_m_reg[tail_reg]       <= desc_m[TAIL_W-1:0];
-      job_n_reg[tail_reg]       <= desc_n[TAIL_W-1:0];
-      job_k_reg[tail_reg]       <= job_desc[`BMX_DESC_K];
-      job_mx_reg[tail_reg]      <= (job_desc[`BMX_CTL_IN_FMT] == `BMX_IN_MXFP4);
-      job_trans_a_reg[tail_reg] <= job_desc[`BMX_CTL_TRANS_A];
-      job_trans_b_reg[tail_reg] <= job_desc[`BMX_CTL_TRANS_B];
-      job_fence_reg[tail_reg]   <= job_desc[`BMX_CTL_FENCE];
+      job_m_reg[tail]       <= desc_m[TAIL_W-1:0];
+      job_n_reg[tail]       <= desc_n[TAIL_W-1:0];
+      job_k_reg[tail]       <= job_desc[`BMX_DESC_K];
+      job_mx_reg[tail]      <= (job_desc[`BMX_CTL_IN_FMT] == `BMX_IN_MXFP4);
+      job_trans_a_reg[tail] <= job_desc[`BMX_CTL_TRANS_A];
+      job_trans_b_reg[tail] <= job_desc[`BMX_CTL_TRANS_B];
+      job_fence_reg[tail]   <= job_desc[`BMX_CTL_FENCE];
     end
     if (shape_valid) begin
       job_mt_reg[shape_job]      <= shape_mt;
@@ -187,7 +163,7 @@ module bmx_seq_jobs (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (accept),
-      .in_job     (tail_reg),
+      .in_job     (tail),
       .in_m       (desc_m),
       .in_n       (desc_n),
       .in_mx      (job_desc[`BMX_CTL_IN_FMT] == `BMX_IN_MXFP4),
@@ -215,13 +191,13 @@ module bmx_seq_jobs (
 
   always @(posedge clk) begin
     if (accept) begin
-      ctx_job_reg  <= tail_reg;
+      ctx_job_reg  <= tail;
       ctx_desc_reg <= job_desc;
     end
   end
 
   // job under the walker
-  assign walk_ready   = tag_valid_reg[walk_job] && tag_ready_reg[walk_job] && !tag_walked_reg[walk_job];
+  assign walk_ready = tag_valid[walk_job] && tag_ready_reg[walk_job] && !tag_walked[walk_job];
   assign walk_m_tail = job_m_reg[walk_job];
   assign walk_n_tail = job_n_reg[walk_job];
   assign walk_k = job_k_reg[walk_job];
@@ -236,9 +212,6 @@ module bmx_seq_jobs (
   assign walk_trans_b = job_trans_b_reg[walk_job];
   assign walk_fence = job_fence_reg[walk_job];
 
-  assign head = head_reg;
-  assign tag_valid = tag_valid_reg;
-  assign empty = (count_reg == {COUNT_W{1'b0}});
 
   assign ctx_valid = ctx_valid_reg;
   assign ctx_job = ctx_job_reg;

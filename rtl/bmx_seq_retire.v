@@ -56,68 +56,19 @@ module bmx_seq_retire (
     input wire epi_idle
 );
 
-  localparam STATE_W = 2;
-  localparam [STATE_W-1:0] SEQ_RUN = 0;
-  localparam [STATE_W-1:0] SEQ_DRAIN = 1;
-  localparam [STATE_W-1:0] SEQ_FLUSH = 2;
-  localparam [STATE_W-1:0] SEQ_REPORT = 3;
-
   localparam JOBS = `BMX_JOBS;
   localparam JOB_W = `BMX_JOB_W;
   localparam STORES_W = 6;
-  localparam QUIET_W = 3;
-  localparam [QUIET_W-1:0] QUIET_CYCLES = 5;
   localparam ERR_W = `BMX_ERR_W;
   localparam RESP_W = `BMX_RESP_W;
-  localparam RECORDS_W = 2;
-
-  // sequencer state
-  reg [  STATE_W-1:0] state_reg;
-  reg [  STATE_W-1:0] state_next;
 
   // store accounting
-  reg [ STORES_W-1:0] stores_reg      [0:JOBS-1];
-  reg [ STORES_W-1:0] stores_next     [0:JOBS-1];
-  reg [     JOBS-1:0] stores_end_reg;
-  reg [     JOBS-1:0] stores_end_next;
-  reg [     JOBS-1:0] finished_reg;
-  reg [     JOBS-1:0] finished_next;
-
-  // job order and errors
-  reg [RECORDS_W-1:0] records_reg;
-  reg [RECORDS_W-1:0] records_next;
-  reg [     JOBS-1:0] poison_reg;
-  reg [     JOBS-1:0] poison_next;
-  reg                 fail_valid_reg;
-  reg                 fail_valid_next;
-  reg [    JOB_W-1:0] fail_job_reg;
-  reg [    JOB_W-1:0] fail_job_next;
-  reg [    ERR_W-1:0] fail_code_reg;
-  reg [    ERR_W-1:0] fail_code_next;
-  reg [   RESP_W-1:0] fail_resp_reg;
-  reg [   RESP_W-1:0] fail_resp_next;
-  reg                 abort_reg;
-  reg                 abort_next;
-  reg [  QUIET_W-1:0] quiet_reg;
-  reg [  QUIET_W-1:0] quiet_next;
-
-  // done
-  reg                 done_valid_reg;
-  reg                 done_valid_next;
-  reg [    ERR_W-1:0] done_code_reg;
-  reg [    ERR_W-1:0] done_code_next;
-  reg [   RESP_W-1:0] done_resp_reg;
-  reg [   RESP_W-1:0] done_resp_next;
-
-  assign running  = (state_reg == SEQ_RUN);
-  assign flushing = (state_reg == SEQ_FLUSH);
-
-  // done
-  wire done_fire = done_valid_reg && done_ready;
-  assign done_good = done_fire && (state_reg != SEQ_REPORT);
-
-  // C gate and fence: the head job once every good record is back
-  assign gate_open = (records_reg == {RECORDS_W{1'b0}});
+  reg [STORES_W-1:0] stores_reg[0:JOBS-1];
+  reg [STORES_W-1:0] stores_next[0:JOBS-1];
+  reg [JOBS-1:0] stores_end_reg;
+  reg [JOBS-1:0] stores_end_next;
+  reg [JOBS-1:0] finished_reg;
+  reg [JOBS-1:0] finished_next;
 
   // errors by read destination
   wire rdone_error = rdone_valid && rdone_resp[`BMX_RESP_ERROR_BIT] && (rdone_dest != `BMX_DEST_DESC)
@@ -126,8 +77,7 @@ module bmx_seq_retire (
 
   // an error response in the cycle that clears wr_pending must not let the job
   // finish, because its poison only rises in the next cycle
-  wire head_finished = tag_valid[head] && finished_reg[head] && !poison_reg[head]
-                       && !wr_pending[head] && !(wdone_error && (wdone_job == head));
+  wire head_done = finished_reg[head] && !wr_pending[head] && !(wdone_error && (wdone_job == head));
   reg [ERR_W-1:0] rdone_code;
 
   always @(*) begin
@@ -139,29 +89,18 @@ module bmx_seq_retire (
     endcase
   end
 
+  // the older of a read and a write error, the read on one tag
   wire [JOB_W-1:0] rdone_age = rdone_job - head;
   wire [JOB_W-1:0] wdone_age = wdone_job - head;
-  wire [JOB_W-1:0] fail_age = fail_job_reg - head;
   wire pick_write = wdone_error && (!rdone_error || (wdone_age < rdone_age));
-  wire error_seen = (rdone_error || wdone_error) && (running || (state_reg == SEQ_DRAIN));
+  wire error_valid = rdone_error || wdone_error;
   wire [JOB_W-1:0] error_job = pick_write ? wdone_job : rdone_job;
-  wire [JOB_W-1:0] error_age = pick_write ? wdone_age : rdone_age;
-  wire error_older = error_seen && (!fail_valid_reg || (error_age < fail_age));
+  wire [ERR_W-1:0] error_code = pick_write ? `BMX_ERR_C_WRITE : rdone_code;
+  wire [RESP_W-1:0] error_resp = pick_write ? wdone_resp : rdone_resp;
 
   // quiet: nothing offered and every unit idle
   wire units_idle = agen_idle && axi_idle && spad_idle && racc_idle && epi_idle;
-  reg units_idle_reg;
-
-  // registered so that no idle input reaches seq_idle in the same cycle
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      units_idle_reg <= 1'b1;
-    end else begin
-      units_idle_reg <= units_idle;
-    end
-  end
-  wire outputs_quiet = !ld_valid && !cmp_valid && !dr_valid && !st_valid && !done_valid_reg;
-  wire all_poisoned = ((tag_valid & ~poison_reg) == {JOBS{1'b0}});
+  wire commands_quiet = !ld_valid && !cmp_valid && !dr_valid && !st_valid;
 
   // store accounting: a job is finished once every store is done, and its done
   // waits for its write responses one cycle later
@@ -201,161 +140,33 @@ module bmx_seq_retire (
     end
   end
 
-  // good records owed by the host; an extra rec_ok (error record) is ignored
-  always @(*) begin
-    records_next = records_reg;
-    if (done_good && !(rec_ok && (records_reg != {RECORDS_W{1'b0}}))) begin
-      records_next = records_reg + 1'b1;
-    end else if (!done_good && rec_ok && (records_reg != {RECORDS_W{1'b0}})) begin
-      records_next = records_reg - 1'b1;
-    end
-    if (flushing && abort_reg) begin
-      records_next = {RECORDS_W{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      records_reg <= {RECORDS_W{1'b0}};
-    end else begin
-      records_reg <= records_next;
-    end
-  end
-
-  // failed job, the oldest with an error, and poison from it onwards
-  always @(*) begin : fail_valid_logic
-    integer t;
-    fail_valid_next = fail_valid_reg;
-    fail_job_next   = fail_job_reg;
-    fail_code_next  = fail_code_reg;
-    fail_resp_next  = fail_resp_reg;
-    abort_next      = abort_reg || job_abort;
-
-    if (error_older) begin
-      fail_valid_next = 1'b1;
-      fail_job_next   = error_job;
-      fail_code_next  = pick_write ? `BMX_ERR_C_WRITE : rdone_code;
-      fail_resp_next  = pick_write ? wdone_resp : rdone_resp;
-    end
-    if ((flushing && abort_reg) || (done_fire && (state_reg == SEQ_REPORT))) begin
-      fail_valid_next = 1'b0;
-    end
-    // an abort in the flush cycle itself is kept for one more flush
-    if (flushing) begin
-      abort_next = job_abort;
-    end
-
-    for (t = 0; t < JOBS; t = t + 1) begin
-      poison_next[t] = tag_valid[t] && !flushing
-                     && (abort_next || (fail_valid_next
-                                        && ((t[JOB_W-1:0] - head) >= (fail_job_next - head))));
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fail_valid_reg <= 1'b0;
-      abort_reg      <= 1'b0;
-      poison_reg     <= {JOBS{1'b0}};
-    end else begin
-      fail_valid_reg <= fail_valid_next;
-      abort_reg      <= abort_next;
-      poison_reg     <= poison_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    fail_job_reg  <= fail_job_next;
-    fail_code_reg <= fail_code_next;
-    fail_resp_reg <= fail_resp_next;
-  end
-
-  // error and abort sequence
-  always @(*) begin
-    state_next = state_reg;
-    quiet_next = {QUIET_W{1'b0}};
-    case (state_reg)
-      SEQ_RUN: begin
-        if (fail_valid_reg || abort_reg) begin
-          state_next = SEQ_DRAIN;
-        end
-      end
-      SEQ_DRAIN: begin
-        // earlier jobs finish first, then every unit must stay idle for a few
-        // cycles so that a command taken in the last cycle shows as busy
-        if (all_poisoned && !shape_busy && outputs_quiet && units_idle_reg) begin
-          quiet_next = (quiet_reg == QUIET_CYCLES) ? quiet_reg : quiet_reg + 1'b1;
-        end
-        if (quiet_reg == QUIET_CYCLES) begin
-          state_next = SEQ_FLUSH;
-        end
-      end
-      SEQ_FLUSH: begin
-        state_next = (abort_reg || job_abort) ? SEQ_RUN : SEQ_REPORT;
-      end
-      default: begin
-        if (done_fire) begin
-          state_next = SEQ_RUN;
-        end
-      end
-    endcase
-    if (job_abort && (state_reg != SEQ_FLUSH)) begin
-      state_next = SEQ_DRAIN;
-      quiet_next = {QUIET_W{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg <= SEQ_RUN;
-      quiet_reg <= {QUIET_W{1'b0}};
-    end else begin
-      state_reg <= state_next;
-      quiet_reg <= quiet_next;
-    end
-  end
-
-  // done to the host, in ring order
-  always @(*) begin
-    done_valid_next = done_valid_reg;
-    done_code_next  = done_code_reg;
-    done_resp_next  = done_resp_reg;
-    if (done_fire) begin
-      done_valid_next = 1'b0;
-    end else if (!done_valid_reg && head_finished && (running || (state_reg == SEQ_DRAIN))) begin
-      done_valid_next = 1'b1;
-      done_code_next  = `BMX_ERR_NONE;
-      done_resp_next  = `BMX_RESP_OKAY;
-    end
-    if (flushing && !abort_reg) begin
-      done_valid_next = 1'b1;
-      done_code_next  = fail_code_reg;
-      done_resp_next  = fail_resp_reg;
-    end
-    // an abort withdraws a done that the host has not taken
-    if (job_abort || abort_reg) begin
-      done_valid_next = 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      done_valid_reg <= 1'b0;
-    end else begin
-      done_valid_reg <= done_valid_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    done_code_reg <= done_code_next;
-    done_resp_reg <= done_resp_next;
-  end
-
-  assign done_valid = done_valid_reg;
-  assign done_code  = done_code_reg;
-  assign done_resp  = done_resp_reg;
-  assign seq_idle   = running && jobs_empty && !shape_busy && outputs_quiet && units_idle_reg;
-  assign seq_error  = fail_valid_reg || abort_reg || !running;
-  assign poison     = poison_reg;
+  bmx_seq_fail u_fail (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .done_valid    (done_valid),
+      .done_ready    (done_ready),
+      .done_code     (done_code),
+      .done_resp     (done_resp),
+      .done_good     (done_good),
+      .rec_ok        (rec_ok),
+      .job_abort     (job_abort),
+      .seq_idle      (seq_idle),
+      .seq_error     (seq_error),
+      .running       (running),
+      .flushing      (flushing),
+      .poison        (poison),
+      .gate_open     (gate_open),
+      .head          (head),
+      .tag_valid     (tag_valid),
+      .head_done     (head_done),
+      .jobs_empty    (jobs_empty),
+      .drain_hold    (shape_busy),
+      .error_valid   (error_valid),
+      .error_job     (error_job),
+      .error_code    (error_code),
+      .error_resp    (error_resp),
+      .commands_quiet(commands_quiet),
+      .units_idle    (units_idle)
+  );
 
 endmodule

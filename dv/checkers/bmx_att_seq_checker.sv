@@ -277,15 +277,15 @@ bind bmx_att_seq bmx_att_seq_checker u_checker (
     .ctx_free_ctx  (ctx_free_ctx),
     .wr_pending    (wr_pending),
     .units_idle    (units_idle),
-    .state         (state_reg),
-    .aborting      (abort_reg),
+    .state         (u_fail.state_reg),
+    .aborting      (u_fail.abort_reg),
     .accept        (accept),
-    .head          (head_reg),
-    .tail          (tail_reg),
+    .head          (head),
+    .tail          (tail),
     .walk_ptr      (walk_ptr_reg),
-    .count         (count_reg),
-    .tag_valid     (tag_valid_reg),
+    .count         (u_tags.count_reg),
+    .tag_valid     (tag_valid),
     .tag_fence     (tag_fence_reg),
     .ctx_busy      (ctx_busy_reg),
-    .records       (records_reg)
+    .records       (u_fail.records_reg)
 );
