@@ -22,7 +22,9 @@ Structure
    * - Top level
      - ``dv/tb/tb_top.sv``
      - Clock, synchronous reset, ``bmx_top``, cycle watchdog, reset-state
-       checks on every output, ``+TEST`` and ``+SEED`` selection
+       checks on every output, ``+TEST`` and ``+SEED`` selection. The clock,
+       interfaces, watchdog, engine ports and reset-state checks are in
+       ``tb_harness.svh``, which the attention testbench top also includes.
    * - Memory image
      - ``mem_image.svh``
      - Sparse byte store. A byte never written reads as a hash of its
