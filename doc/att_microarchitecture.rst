@@ -327,9 +327,10 @@ holds one job at a time, and one AWID keeps the responses in order.
 Host interface
 --------------
 
-``bmx_att_host`` instantiates the matrix engine's register block, descriptor
-fetch and completion path with ``RING_LO`` = 7, ``DESC_W`` = 1024,
-``DESC_BYTES`` = 128 and ``ID_VALUE`` = 0x42410001. The descriptor of
+``bmx_att_host`` contains the host core of the matrix engine
+(``bmx_host_core``, with its register block, descriptor fetch and completion
+path) with ``RING_LO`` = 7, ``DESC_W`` = 1024, ``DESC_BYTES`` = 128 and
+``ID_VALUE`` = 0x42410001, and its own validation unit. The descriptor of
 prefetch slot s is read as one 128-byte request at destination address s·4.
 
 ``bmx_att_host_check`` takes one descriptor at a time, in the cycle after its

@@ -21,6 +21,7 @@ rtl/bmx_epi_pack.v
 rtl/bmx_epi.v
 rtl/bmx_fifo.v
 rtl/bmx_host.v
+rtl/bmx_host_core.v
 rtl/bmx_host_check.v
 rtl/bmx_host_comp.v
 rtl/bmx_host_extent.v

@@ -19,6 +19,7 @@ rtl/bmx_epi_int_round.v
 rtl/bmx_att_exp2_table.v
 rtl/bmx_att_fixed_fp32.v
 rtl/bmx_att_host.v
+rtl/bmx_host_core.v
 rtl/bmx_att_host_check.v
 rtl/bmx_att_kv.v
 rtl/bmx_att_kv_align.v

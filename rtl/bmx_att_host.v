@@ -68,102 +68,41 @@ module bmx_att_host (
 
   localparam RING_LO = 7;
 
-  // configuration and status
-  wire                         enable;
-  wire                         resume;
-  wire                         ring_reset;
-  wire [`BMX_ADDR_W-1:RING_LO] ring_base;
-  wire [     `BMX_INDEX_W-1:0] ring_mask;
-  wire [     `BMX_INDEX_W-1:0] ring_tail;
-  wire [      `BMX_ADDR_W-1:5] comp_base;
-  wire                         busy;
-  wire                         halted;
-  wire [       `BMX_ERR_W-1:0] halt_code;
-  wire [     `BMX_INDEX_W-1:0] ring_head;
-  wire [     `BMX_INDEX_W-1:0] error_index;
-  wire [      `BMX_RESP_W-1:0] error_resp;
-  wire [  `BMX_REG_DATA_W-1:0] job_count;
-  wire                         irq_done_set;
-  wire                         irq_error_set;
-
-  // fetch control
-  wire                         fetch_enable;
-  wire                         hand_enable;
-  wire                         clear;
-  wire [     `BMX_INDEX_W-1:0] clear_index;
-  wire                         fetch_idle;
-  wire                         reads_pending;
-  wire                         hand_error;
-  wire [       `BMX_ERR_W-1:0] hand_code;
-  wire [      `BMX_RESP_W-1:0] hand_resp;
-  wire [     `BMX_INDEX_W-1:0] hand_index;
-
   // validation
-  wire                         check_start;
-  wire [  `BMX_ATT_DESC_W-1:0] check_desc;
-  wire                         check_read_error;
-  wire                         check_idle;
-  wire                         check_done;
-  wire [       `BMX_ERR_W-1:0] check_code;
+  wire                       clear;
+  wire                       check_start;
+  wire [`BMX_ATT_DESC_W-1:0] check_desc;
+  wire                       check_read_error;
+  wire                       check_idle;
+  wire                       check_done;
+  wire [     `BMX_ERR_W-1:0] check_code;
 
-  bmx_host_regs #(
-      .RING_LO (RING_LO),
-      .ID_VALUE(`BMX_ATT_ID_VALUE)
-  ) u_regs (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .irq           (irq),
-      .enable        (enable),
-      .resume        (resume),
-      .ring_reset    (ring_reset),
-      .ring_base     (ring_base),
-      .ring_mask     (ring_mask),
-      .ring_tail     (ring_tail),
-      .comp_base     (comp_base),
-      .busy          (busy),
-      .halted        (halted),
-      .halt_code     (halt_code),
-      .ring_head     (ring_head),
-      .error_index   (error_index),
-      .error_resp    (error_resp),
-      .job_count     (job_count),
-      .irq_done_set  (irq_done_set),
-      .irq_error_set (irq_error_set)
-  );
-
-  bmx_host_fetch #(
+  bmx_host_core #(
       .DESC_W    (`BMX_ATT_DESC_W),
       .DESC_BYTES(`BMX_ATT_DESC_BYTES),
-      .RING_LO   (RING_LO)
-  ) u_fetch (
+      .RING_LO   (RING_LO),
+      .ID_VALUE  (`BMX_ATT_ID_VALUE)
+  ) u_core (
       .clk             (clk),
       .rst_n           (rst_n),
-      .fetch_enable    (fetch_enable),
-      .seq_error       (seq_error),
-      .hand_enable     (hand_enable),
-      .clear           (clear),
-      .clear_index     (clear_index),
-      .ring_reset      (ring_reset),
-      .ring_base       (ring_base),
-      .ring_mask       (ring_mask),
-      .ring_tail       (ring_tail),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .irq             (irq),
       .dq_valid        (dq_valid),
       .dq_ready        (dq_ready),
       .dq_addr         (dq_addr),
@@ -177,22 +116,32 @@ module bmx_att_host (
       .rdone_dest      (rdone_dest),
       .rdone_addr      (rdone_addr),
       .rdone_resp      (rdone_resp),
+      .rec_valid       (rec_valid),
+      .rec_ready       (rec_ready),
+      .rec_addr        (rec_addr),
+      .rec_data        (rec_data),
+      .rec_done_valid  (rec_done_valid),
+      .rec_done_resp   (rec_done_resp),
+      .job_valid       (job_valid),
+      .job_ready       (job_ready),
+      .job_desc        (job_desc),
+      .job_index       (job_index),
+      .done_valid      (done_valid),
+      .done_ready      (done_ready),
+      .done_code       (done_code),
+      .done_resp       (done_resp),
+      .rec_ok          (rec_ok),
+      .job_abort       (job_abort),
+      .seq_idle        (seq_idle),
+      .seq_error       (seq_error),
+      .axi_idle        (axi_idle),
+      .clear           (clear),
       .check_start     (check_start),
       .check_desc      (check_desc),
       .check_read_error(check_read_error),
       .check_idle      (check_idle),
       .check_done      (check_done),
-      .check_code      (check_code),
-      .job_valid       (job_valid),
-      .job_ready       (job_ready),
-      .job_desc        (job_desc),
-      .job_index       (job_index),
-      .hand_error      (hand_error),
-      .hand_code       (hand_code),
-      .hand_resp       (hand_resp),
-      .hand_index      (hand_index),
-      .reads_pending   (reads_pending),
-      .fetch_idle      (fetch_idle)
+      .check_code      (check_code)
   );
 
   bmx_att_host_check u_check (
@@ -205,51 +154,6 @@ module bmx_att_host (
       .idle      (check_idle),
       .done      (check_done),
       .code      (check_code)
-  );
-
-  bmx_host_comp u_comp (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .enable        (enable),
-      .resume        (resume),
-      .ring_reset    (ring_reset),
-      .ring_mask     (ring_mask),
-      .comp_base     (comp_base),
-      .busy          (busy),
-      .halted        (halted),
-      .halt_code     (halt_code),
-      .ring_head     (ring_head),
-      .error_index   (error_index),
-      .error_resp    (error_resp),
-      .job_count     (job_count),
-      .irq_done_set  (irq_done_set),
-      .irq_error_set (irq_error_set),
-      .fetch_enable  (fetch_enable),
-      .hand_enable   (hand_enable),
-      .clear         (clear),
-      .clear_index   (clear_index),
-      .fetch_idle    (fetch_idle),
-      .reads_pending (reads_pending),
-      .hand_error    (hand_error),
-      .hand_code     (hand_code),
-      .hand_resp     (hand_resp),
-      .hand_index    (hand_index),
-      .job_valid     (job_valid),
-      .job_ready     (job_ready),
-      .done_valid    (done_valid),
-      .done_ready    (done_ready),
-      .done_code     (done_code),
-      .done_resp     (done_resp),
-      .rec_ok        (rec_ok),
-      .job_abort     (job_abort),
-      .seq_idle      (seq_idle),
-      .axi_idle      (axi_idle),
-      .rec_valid     (rec_valid),
-      .rec_ready     (rec_ready),
-      .rec_addr      (rec_addr),
-      .rec_data      (rec_data),
-      .rec_done_valid(rec_done_valid),
-      .rec_done_resp (rec_done_resp)
   );
 
 endmodule

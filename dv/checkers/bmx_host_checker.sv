@@ -1,6 +1,10 @@
 `include "bmx_defs.vh"
 
-module bmx_host_checker (
+module bmx_host_checker #(
+    parameter int DESC_W = `BMX_DESC_W,
+    parameter int DESC_BYTES = `BMX_DESC_BYTES,
+    parameter int RING_LO = 6
+) (
     input logic clk,
     input logic rst_n,
 
@@ -39,7 +43,7 @@ module bmx_host_checker (
     // sequencer
     input logic                    job_valid,
     input logic                    job_ready,
-    input logic [ `BMX_DESC_W-1:0] job_desc,
+    input logic [      DESC_W-1:0] job_desc,
     input logic [`BMX_INDEX_W-1:0] job_index,
     input logic                    done_valid,
     input logic                    done_ready,
@@ -47,23 +51,27 @@ module bmx_host_checker (
     input logic                    job_abort,
 
     // unit state
-    input logic                       busy,
-    input logic                       halted,
-    input logic [     `BMX_ERR_W-1:0] halt_code,
-    input logic [   `BMX_INDEX_W-1:0] ring_head,
-    input logic [   `BMX_INDEX_W-1:0] ring_mask,
-    input logic [    `BMX_ADDR_W-1:6] ring_base,
-    input logic [   `BMX_INDEX_W-1:0] error_index,
-    input logic [`BMX_REG_DATA_W-1:0] job_count,
-    input logic                       ring_reset,
-    input logic                       hand_enable,
-    input logic                       clear,
-    input logic [   `BMX_INDEX_W-1:0] clear_index,
-    input logic                       reads_pending
+    input logic                         busy,
+    input logic                         halted,
+    input logic [       `BMX_ERR_W-1:0] halt_code,
+    input logic [     `BMX_INDEX_W-1:0] ring_head,
+    input logic [     `BMX_INDEX_W-1:0] ring_mask,
+    input logic [`BMX_ADDR_W-1:RING_LO] ring_base,
+    input logic [     `BMX_INDEX_W-1:0] error_index,
+    input logic [  `BMX_REG_DATA_W-1:0] job_count,
+    input logic                         ring_reset,
+    input logic                         hand_enable,
+    input logic                         clear,
+    input logic [     `BMX_INDEX_W-1:0] clear_index,
+    input logic                         reads_pending
 );
 
   localparam INDEX_W = `BMX_INDEX_W;
   localparam [INDEX_W-1:0] INDEX_ONE = 1;
+
+  // a descriptor fills DESC_WORDS data words at prefetch slot s * DESC_WORDS
+  localparam int DESC_WORDS = DESC_BYTES / (`BMX_DATA_W / 8);
+  localparam int SLOTS = 4;
 
   wire [INDEX_W-1:0] rec_index = rec_data[`BMX_REC_INDEX];
   wire [7:0] rec_code = rec_data[`BMX_REC_CODE];
@@ -81,7 +89,8 @@ module bmx_host_checker (
   // ring entries between RING_HEAD and a new descriptor request
   localparam [INDEX_W-1:0] MAX_AHEAD = 8;
   wire dq_new = dq_valid && !dq_wait_reg;
-  wire [INDEX_W-1:0] dq_ahead = (dq_addr[6+:INDEX_W] - ring_base[6+:INDEX_W] - ring_head) & ring_mask;
+  wire [INDEX_W-1:0] dq_ahead = (dq_addr[RING_LO+:INDEX_W] - ring_base[RING_LO+:INDEX_W] - ring_head) &
+      ring_mask;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -158,8 +167,8 @@ module bmx_host_checker (
   ));
   a_dq_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   dq_valid |-> dq_bytes == `BMX_DESC_BYTES && dq_addr[5:0] == 6'd0 &&
-                   dq_dest_addr[0] == 1'b0 && dq_dest_addr < 12'd8);
+                   dq_valid |-> dq_bytes == DESC_BYTES && dq_addr[RING_LO-1:0] == '0 &&
+                   dq_dest_addr % DESC_WORDS == 0 && dq_dest_addr < SLOTS * DESC_WORDS);
   a_dq_four :
   assert property (@(posedge clk) disable iff (!rst_n) desc_reads_reg <= 3'd4);
   a_dq_ahead :
@@ -256,4 +265,8 @@ module bmx_host_checker (
 
 endmodule
 
-bind bmx_host bmx_host_checker u_bmx_host_checker (.*);
+bind bmx_host_core bmx_host_checker #(
+    .DESC_W    (DESC_W),
+    .DESC_BYTES(DESC_BYTES),
+    .RING_LO   (RING_LO)
+) u_checker (.*);
