@@ -329,9 +329,10 @@ holds one job at a time, and one AWID keeps the responses in order.
 Host interface
 --------------
 
-``bmx_att_host`` instantiates the matrix engine's register block, descriptor
-fetch and completion path with ``RING_LO`` = 7, ``DESC_W`` = 1024,
-``DESC_BYTES`` = 128 and ``ID_VALUE`` = 0x42410001. The descriptor of
+``bmx_att_host`` contains the host core of the matrix engine
+(``bmx_host_core``, with its register block, descriptor fetch and completion
+path) with ``RING_LO`` = 7, ``DESC_W`` = 1024, ``DESC_BYTES`` = 128 and
+``ID_VALUE`` = 0x42410001, and its own validation unit. The descriptor of
 prefetch slot s is read as one 128-byte request at destination address s·4.
 
 ``bmx_att_host_check`` takes one descriptor at a time, in the cycle after its
@@ -378,8 +379,12 @@ replaces the one held. From the cycle after the error the failed tag and
 all later valid tags are poisoned, ``seq_error`` is high, the walker is
 offered nothing, and each job the host offers is taken and discarded.
 
-The states RUN, DRAIN, FLUSH and REPORT follow the matrix engine's
-sequencer. DRAIN lets the earlier jobs complete and waits until all valid
+The states RUN, DRAIN, FLUSH and REPORT are those of the matrix engine's
+sequencer. Both sequencers use the same tag ring (``bmx_seq_tags``), which
+holds the head, tail and count and the valid and walked bits, and the same
+error sequence (``bmx_seq_fail``), which holds the failed job, the poison,
+the abort, the owed records, the state and the done.
+DRAIN lets the earlier jobs complete and waits until all valid
 tags are poisoned, nothing is on offer and all units have been idle for five
 cycles, and FLUSH then clears all tags, contexts and pointers, so tags restart
 at 0. An abort also clears the count of owed records and sends no done.
@@ -570,7 +575,9 @@ Score unit
 ``bmx_att_qk`` contains the issue logic (``bmx_att_qk_issue``), the Q buffer
 (``bmx_att_qk_qbuf``), 8 dot-product lanes (``bmx_att_qk_lane``) and the
 rounding stage (``bmx_att_qk_score``, two ``bmx_att_qk_round`` pipes and two
-``bmx_epi_fp_mul``).
+``bmx_epi_fp_mul``). Each ``bmx_att_qk_round`` is the five-stage FP32
+rounding pipeline of the row accumulate units (``bmx_fp32_round``) at a width
+of 40 bits, with its flush and INT32 pass-through tied low.
 
 Lane i of the Q buffer holds rows i and i + 8 of both contexts, word
 32·ctx + 16·floor(r/8) + beat holding dimensions 16·beat to 16·beat + 15 of

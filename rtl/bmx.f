@@ -21,6 +21,7 @@ rtl/bmx_epi_pack.v
 rtl/bmx_epi.v
 rtl/bmx_fifo.v
 rtl/bmx_host.v
+rtl/bmx_host_core.v
 rtl/bmx_host_check.v
 rtl/bmx_host_comp.v
 rtl/bmx_host_extent.v
@@ -30,6 +31,7 @@ rtl/bmx_host_regs.v
 rtl/bmx_kp_table.v
 rtl/bmx_mac_cell.v
 rtl/bmx_racc.v
+rtl/bmx_fp32_round.v
 rtl/bmx_racc_convert.v
 rtl/bmx_racc_drain.v
 rtl/bmx_racc_fp_add.v
@@ -39,7 +41,9 @@ rtl/bmx_ram_sp.v
 rtl/bmx_row_acc.v
 rtl/bmx_seq_shape.v
 rtl/bmx_seq_jobs.v
+rtl/bmx_seq_tags.v
 rtl/bmx_seq_retire.v
+rtl/bmx_seq_fail.v
 rtl/bmx_seq_load.v
 rtl/bmx_seq_cmp.v
 rtl/bmx_seq_drain.v

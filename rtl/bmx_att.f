@@ -12,12 +12,14 @@ rtl/bmx_host_mul.v
 rtl/bmx_host_extent.v
 rtl/bmx_racc_fp_add.v
 rtl/bmx_racc_lzc.v
+rtl/bmx_fp32_round.v
 rtl/bmx_racc_convert.v
 rtl/bmx_epi_fp_mul.v
 rtl/bmx_epi_int_round.v
 rtl/bmx_att_exp2_table.v
 rtl/bmx_att_fixed_fp32.v
 rtl/bmx_att_host.v
+rtl/bmx_host_core.v
 rtl/bmx_att_host_check.v
 rtl/bmx_att_kv.v
 rtl/bmx_att_kv_align.v
@@ -45,6 +47,8 @@ rtl/bmx_att_qk_round.v
 rtl/bmx_att_qk_score.v
 rtl/bmx_att_rcp_table.v
 rtl/bmx_att_seq.v
+rtl/bmx_seq_fail.v
+rtl/bmx_seq_tags.v
 rtl/bmx_att_softmax.v
 rtl/bmx_att_softmax_exp2.v
 rtl/bmx_att_softmax_sum.v
