@@ -36,6 +36,17 @@ class att_test_select;
       "att_order_own_append": t = att_test_order::new(e, name, "own_append");
       "att_order_earlier_append": t = att_test_order::new(e, name, "earlier_append");
       "att_order_fence": t = att_test_order::new(e, name, "fence");
+      "att_error_descriptor": t = att_test_errors::new(e, name, "descriptor");
+      "att_error_table": t = att_test_errors::new(e, name, "table");
+      "att_error_q": t = att_test_errors::new(e, name, "q");
+      "att_error_k": t = att_test_errors::new(e, name, "k");
+      "att_error_v": t = att_test_errors::new(e, name, "v");
+      "att_error_append_read": t = att_test_errors::new(e, name, "append_read");
+      "att_error_o": t = att_test_errors::new(e, name, "o");
+      "att_error_stats": t = att_test_errors::new(e, name, "stats");
+      "att_error_append_write": t = att_test_errors::new(e, name, "append_write");
+      "att_error_record": t = att_test_errors::new(e, name, "record");
+      "att_error_page": t = att_test_errors::new(e, name, "page");
       default: t = null;
     endcase
     return t;

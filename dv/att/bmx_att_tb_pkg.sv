@@ -30,6 +30,7 @@ package bmx_att_tb_pkg;
   `include "att_test_perf.svh"
   `include "att_test_registers.svh"
   `include "att_test_order.svh"
+  `include "att_test_errors.svh"
   `include "att_test_select.svh"
 
 endpackage
