@@ -47,6 +47,7 @@ class att_test_select;
       "att_error_append_write": t = att_test_errors::new(e, name, "append_write");
       "att_error_record": t = att_test_errors::new(e, name, "record");
       "att_error_page": t = att_test_errors::new(e, name, "page");
+      "att_a3": t = att_test_a3::new(e, name);
       default: t = null;
     endcase
     return t;
