@@ -48,6 +48,10 @@ class att_test_select;
       "att_error_record": t = att_test_errors::new(e, name, "record");
       "att_error_page": t = att_test_errors::new(e, name, "page");
       "att_a3": t = att_test_a3::new(e, name);
+      "att_rollback_gate": t = att_test_rollback::new(e, name, "gate");
+      "att_rollback_o_decerr": t = att_test_rollback::new(e, name, "o_decerr");
+      "att_rollback_read_error": t = att_test_rollback::new(e, name, "read_error");
+      "att_rollback_record_error": t = att_test_rollback::new(e, name, "record_error");
       default: t = null;
     endcase
     return t;
