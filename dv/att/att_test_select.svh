@@ -52,6 +52,10 @@ class att_test_select;
       "att_rollback_o_decerr": t = att_test_rollback::new(e, name, "o_decerr");
       "att_rollback_read_error": t = att_test_rollback::new(e, name, "read_error");
       "att_rollback_record_error": t = att_test_rollback::new(e, name, "record_error");
+      "att_full_reads": t = att_test_full::new(e, name, "reads");
+      "att_full_k_ring": t = att_test_full::new(e, name, "k_ring");
+      "att_full_v_ring": t = att_test_full::new(e, name, "v_ring");
+      "att_full_write_buffer": t = att_test_full::new(e, name, "write_buffer");
       default: t = null;
     endcase
     return t;
