@@ -56,6 +56,7 @@ class att_test_select;
       "att_full_k_ring": t = att_test_full::new(e, name, "k_ring");
       "att_full_v_ring": t = att_test_full::new(e, name, "v_ring");
       "att_full_write_buffer": t = att_test_full::new(e, name, "write_buffer");
+      "att_reset_states": t = att_test_reset_states::new(e, name);
       default: t = null;
     endcase
     return t;

@@ -34,6 +34,7 @@ package bmx_att_tb_pkg;
   `include "att_test_a3.svh"
   `include "att_test_rollback.svh"
   `include "att_test_full.svh"
+  `include "att_test_reset_states.svh"
   `include "att_test_select.svh"
 
 endpackage
