@@ -110,6 +110,66 @@ measurements.
    * - ``att_order_*``
      - The ordering model's counterexamples and review cases A2 and A5
        (Ordering model)
+   * - ``att_error_descriptor``, ``att_error_table``, ``att_error_q``,
+       ``att_error_k``, ``att_error_v``, ``att_error_append_read``
+     - SLVERR and then DECERR on one read of the named source (codes 0x10 to
+       0x15), mid-job where the source allows it. The failing job is third of
+       five. The two before it must complete with correct results, its error
+       record must be the only new record, and the two behind it must write
+       nothing until the resume. The memory snapshot must show no changed
+       byte outside the jobs up to the failing one. The halt, the error
+       interrupt, STATUS, ERROR_INFO (index and response), RING_HEAD and
+       JOB_COUNT are read back. The error record must follow the last beat of
+       every read and the response of every write issued before it, and no
+       request may follow it for 1,500 cycles. After the resume the two jobs
+       behind it and a new batch must run correctly.
+   * - ``att_error_o``, ``att_error_stats``, ``att_error_append_write``
+     - The same for the O, statistics and append writes (0x18 to 0x1A)
+   * - ``att_error_record``
+     - The same with the failing job's own good record answered with SLVERR
+       and then DECERR (0xFF, fatal). The job's O must still be correct, no
+       record may be written for it, JOB_COUNT must not change, and the
+       later jobs must write nothing. A third round fails a Q read and then
+       the error record itself, with a resume written between the halt and
+       the record's response, which must be dropped.
+   * - ``att_error_page``
+     - Page numbers checked mid-job against 2^48 (0x16), in four rounds. A V
+       page and then a K page ending exactly at 2^48 must pass and be read,
+       and the next page number must fail. With a page stride of 2^32 − 32,
+       page 2^16 and page 2^32 − 1, whose sums wrap a 48-bit and a 64-bit
+       adder into ordinary memory, must fail too. The response field of
+       ERROR_INFO is not checked, because the specification gives none for
+       this code.
+   * - ``att_a3``
+     - Review case A3 on three KV formats, after jobs of the same shape whose
+       accumulators hold NaNs and values near 2^39
+   * - ``att_rollback_gate``, ``att_rollback_o_decerr``,
+       ``att_rollback_read_error``, ``att_rollback_record_error``
+     - The rolled-back sequence of ``att_order_rollback`` with the timing
+       checked at the ports (job j + 1 starts while job j's late reads are
+       out, and its append source reads and append writes follow job j's
+       record response), then with DECERR on job j's first O burst, SLVERR
+       on its late V read, and SLVERR on its record with a 600-cycle
+       response. In each failing case the cache rows and every other byte
+       outside job j's writes must stay unchanged, job j + 1 must read no
+       append source until the resume, and it must complete after it.
+   * - ``att_full_reads``
+     - 1,200-cycle reads of a job with one read per K or V row. The ports
+       must show 128 read bursts in flight (8 on each of the 16 IDs).
+   * - ``att_full_k_ring``, ``att_full_v_ring``
+     - The first K (or V) row of block 0 returns 4,000 cycles late. The
+       walker must fill the ring (8 slots at this row size) and then issue
+       nothing while only that row's ID is busy. The first read after the
+       late row must be block 8 of the same ring.
+   * - ``att_full_write_buffer``
+     - WREADY held low from the start of a job with 512 O beats. The engine
+       must issue the addresses of the bursts whose beats it holds and then
+       stop for 3,000 cycles below 8 bursts in flight, with a beat offered.
+   * - ``att_reset_states``
+     - Reset inside a read burst, inside a write burst, with a record's
+       response due, with a read address held off, and while halted, each
+       with a register write and read offered into the first cycle after
+       reset and a clean batch of jobs after it
    * - ``att_latency``
      - The L = 64 job against its 1,800-cycle target
    * - ``att_decode_*_perf``, ``att_batch_perf``
@@ -119,11 +179,18 @@ The read port is busy in a cycle with an R handshake. The measurement window
 opens when the RING_TAIL write is accepted and closes at the first cycle
 with ``irq`` high after the last completion record's write response.
 
-Not yet verified at the top level: AXI error responses on every read source
-and write other than the O write of ``att_order_a5`` (codes 0x10 to 0x1A), a
-page address past 2^48 (0x16), review case A3, and line, branch and cover
-point coverage of the attention RTL. Each ``att_order_*`` test runs on one
-seed.
+The ports show which full queue was reached. Read bursts in flight are
+counted from the AR and last R handshakes of each ID. A full ring shows as a
+walker that stops while read IDs are free and the job still has rows to read,
+because a read is issued only when its destination has room. A full write
+buffer shows as AW handshakes that stop with no W beat taken and fewer than
+8 bursts in flight, because a burst's address is issued only once all its
+beats are inside the engine.
+
+Not yet verified at the top level: line, branch and cover point coverage of
+the attention RTL. Each ``att_order_*``, ``att_error_*``, ``att_rollback_*``
+and ``att_full_*`` test runs on one seed, and each error test fails one
+access per round.
 
 Ordering model
 --------------

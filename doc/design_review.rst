@@ -259,10 +259,11 @@ that are not yet verified at the top level (README, Known issues).
      - Each row has a seen bit. An unseen row writes +0 for O and
        (m, l) = (−inf, +0), and the first visible block writes the
        accumulator without reading it.
-     - Not reached yet. The random jobs of ``att_random`` run partial mode
-       but produced no unseen row on their seeds, and the directed case after
-       a job that leaves large values and NaNs in the accumulator is not
-       written yet.
+     - ``att_a3``: this case in partial mode on BF16, E4M3 and E5M2 caches,
+       each after jobs of the same shape (R = 16, D = 128) whose accumulator
+       words hold NaNs and values near 2^39. Rows with τ = 0 to 3 must write
+       +0 in every O element and (−inf, +0), and the other rows must match
+       the reference model and the float64 check.
    * - A4
      - T above Lseq with append passed the check (Lseq = 1, T = 2), so the
        append position −1 wrapped and wrote K and V rows at an address read
@@ -283,7 +284,15 @@ that are not yet verified at the top level (README, Known issues).
        ``att_order_a5``: SLVERR on job j's first O burst while job j + 1
        appends over rows that job j reads. Job j gets code 0x18, job j + 1
        writes nothing and the cache rows stay unchanged until the resume,
-       after which job j + 1 completes.
+       after which job j + 1 completes. ``att_rollback_gate`` checks at the
+       ports that job j + 1 had started while job j's reads of those rows
+       were out and that its append source reads and writes follow job j's
+       record response. ``att_rollback_o_decerr``,
+       ``att_rollback_read_error`` and ``att_rollback_record_error`` fail
+       job j with DECERR on its first O burst, SLVERR on its late V read and
+       SLVERR on its record (fatal) instead, and check that no byte outside
+       job j's own writes changes and that job j + 1 reads no append source
+       before the resume.
    * - A6
      - At D = 64 E4M3 in the vLLM layout a K or V row is a 2-beat burst, so
        64 read bursts in flight cover only 128 of the 200 beats that
