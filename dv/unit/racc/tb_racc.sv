@@ -1,9 +1,10 @@
 `include "bmx_defs.vh"
 
-module tb_racc;
+module tb_racc #(
+    parameter int ROWS = `BMX_ROWS
+);
   import racc_model_pkg::*;
 
-  localparam int ROWS = `BMX_ROWS;
   localparam int COLS = `BMX_COLS;
   localparam int LAT = `BMX_ARRAY_LAT;
   localparam int SLOTS = `BMX_SLOTS;
@@ -45,9 +46,14 @@ module tb_racc;
   logic ep_last;
   logic racc_idle;
 
+  // a netlist laid out at reduced size has its row count built in
+`ifdef BMX_GATE_NETLIST
+  bmx_racc dut (
+`else
   bmx_racc #(
       .ROWS(ROWS)
   ) dut (
+`endif
       .clk       (clk),
       .rst_n     (rst_n),
       .poison    (poison),
@@ -91,12 +97,31 @@ module tb_racc;
   logic [1:0] mon_job[ROWS];
   logic [255:0] mon_data[ROWS];
 
+`ifdef BMX_GATE_NETLIST
+  // a netlist of the whole unit has no registers to watch, so the
+  // accumulator is checked through the drain alone
+  for (genvar i = 0; i < ROWS; i++) begin : g_mon
+    assign mon_write[i] = 1'b0;
+    assign mon_addr[i]  = '0;
+    assign mon_job[i]   = '0;
+    assign mon_data[i]  = '0;
+  end
+`elsif BMX_GATE_ROW_UNIT
+  // a row unit netlist keeps its macro wrapper, whose write port is watched
+  for (genvar i = 0; i < ROWS; i++) begin : g_mon
+    assign mon_write[i] = dut.g_row[i].u_unit.u_ram.en && dut.g_row[i].u_unit.u_ram.we;
+    assign mon_addr[i]  = dut.g_row[i].u_unit.u_ram.addr;
+    assign mon_job[i]   = '0;
+    assign mon_data[i]  = dut.g_row[i].u_unit.u_ram.wdata;
+  end
+`else
   for (genvar i = 0; i < ROWS; i++) begin : g_mon
     assign mon_write[i] = dut.g_row[i].u_unit.rmw_write;
     assign mon_addr[i]  = dut.g_row[i].u_unit.write_addr_reg;
     assign mon_job[i]   = dut.g_row[i].u_unit.write_job_reg;
     assign mon_data[i]  = dut.g_row[i].u_unit.collect_reg;
   end
+`endif
 
   typedef struct {
     bit [5:0]   addr;
@@ -209,7 +234,9 @@ module tb_racc;
       if (mon_write[i]) check_write(i);
     end
     if (ep_valid && ep_ready) check_word();
+`ifndef BMX_GATE_NETLIST
     if ((|dut.u_drain.drain_read_reg) && (|mon_write)) overlap_cycles++;
+`endif
     if (dr_done) begin
       drains_done++;
       if (done_slot0.size() == 0) begin
@@ -491,7 +518,7 @@ module tb_racc;
     int bn;
     fmt = 2'($urandom_range(3));
     bn  = pct(80) ? $urandom_range(4, 1) : $urandom_range(8, 5);
-    run_block(2'(index % 4), fmt, bn, $urandom_range(3, 1), pct(70) ? 32 : $urandom_range(32, 1));
+    run_block(2'(index % 4), fmt, bn, $urandom_range(3, 1), pct(70) ? ROWS : $urandom_range(ROWS, 1));
   endtask
 
   task automatic wait_idle();
@@ -585,8 +612,8 @@ module tb_racc;
       if (test_name == "poison" && b == blocks / 2) begin
         // poison a job with groups in flight, then flush once idle
         wait_idle();
-        run_block(2'd1, 2'($urandom_range(3)), 3, 2, 32, 1'b1);
-        run_block(2'd2, 2'd1, 2, 1, 32);
+        run_block(2'd1, 2'($urandom_range(3)), 3, 2, ROWS, 1'b1);
+        run_block(2'd2, 2'd1, 2, 1, ROWS);
         wait_idle();
         step();
         flush = 1'b1;
@@ -608,10 +635,12 @@ module tb_racc;
     end
     wait_idle();
 
+`ifndef BMX_GATE_NETLIST
     for (int i = 0; i < ROWS; i++) begin
       if (expect_writes[i].size() != 0)
         fail($sformatf("row %0d missed %0d writes", i, expect_writes[i].size()));
     end
+`endif
     if (drain_words.size() != 0) fail($sformatf("%0d drains not delivered", drain_words.size()));
 
     $display(

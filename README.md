@@ -298,12 +298,6 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   output unit takes 139 of them from the last accumulator update to its
   last beat, and the value unit's last pass about 150 after the last
   statistics. No latency work has been done yet.
-- `att_random_append` fails on the walker checker's assertion that no K or
-  V read is issued while another job's append is open. It fires when a later
-  job's append opens while an earlier job's last read still waits for the
-  read port, which the ordering rules allow (the later job's writes wait for
-  the earlier record). The assertion or the walker's job hand-over must be
-  changed, and the test stands in the known-issues list until then.
 - AXI error responses are tested at the top level with SLVERR and DECERR
   on one access of each read source and each write (codes 0x10 to 0x1A and
   the fatal 0xFF, `att_error_*` and `att_rollback_*`), the page check past
@@ -322,9 +316,6 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   64 bits, so a page number of 2^32 − 1 with a page stride of 2^32 − 32
   wraps and passes it. `att_error_page` sets the expected code itself for
   that job.
-- An infinite Q element against a finite K element so small that its block
-  floating point integer is 0 gives a NaN score, where the specification
-  gives ±inf, because the ring read port carries no zero flag per element.
 - The float64 check's bound has no term for an overflowing accumulator or
   for subnormal results, so the job builder keeps V below 2^40 and the V
   scale at 2^-8 or more.
