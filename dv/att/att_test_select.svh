@@ -16,10 +16,20 @@ class att_test_select;
       "att_queue": t = att_test_queue::new(e, name);
       "att_pages": t = att_test_pages::new(e, name);
       "att_a1": t = att_test_a1::new(e, name);
-      "att_special_tiny": t = att_test_special::new(e, name);
+      "att_special_tiny": t = att_test_special_tiny::new(e, name);
       "att_random": t = att_test_random::new(e, name, 4, 6, 200);
       "att_random_append": t = att_test_random::new(e, name, 4, 6, 200, 1);
       "att_random_long": t = att_test_random::new(e, name, 12, 8, 1000);
+      "att_random_fields": t = att_test_random_fields::new(e, name, 4, 8, 200, 0);
+      "att_random_fields_append": t = att_test_random_fields::new(e, name, 4, 8, 200, 1);
+      "att_merge": t = att_test_merge::new(e, name);
+      "att_prefix_share": t = att_test_shapes::new(e, name, "share");
+      "att_mixed_jobs": t = att_test_shapes::new(e, name, "mixed");
+      "att_sweep": t = att_test_shapes::new(e, name, "sweep");
+      "att_causal_slices": t = att_test_shapes::new(e, name, "causal");
+      "att_special_nan_inf": t = att_test_special::new(e, name, "nan_inf");
+      "att_special_softmax": t = att_test_special::new(e, name, "softmax");
+      "att_special_fp8": t = att_test_special::new(e, name, "fp8");
       "att_registers": t = att_test_registers::new(e, name);
       "att_malformed": t = att_test_malformed::new(e, name);
       "att_reset_traffic": t = att_test_reset_traffic::new(e, name);
@@ -30,6 +40,9 @@ class att_test_select;
         t = att_test_perf::new(e, name, KV_BF16, 0, 8, 2, 1, 4096, 1, 0, 85);
       end
       "att_batch_perf": t = att_test_perf::new(e, name, KV_E4M3, 0, 8, 1, 0, 512, 32, 10, 80);
+      "att_vllm_d64_perf": begin
+        t = att_test_perf::new(e, name, KV_E4M3, 0, 8, 1, 0, 4096, 1, 0, 0, 0, 0, 8);
+      end
       "att_latency": t = att_test_perf::new(e, name, KV_E4M3, 1, 8, 1, 0, 64, 1, 0, 0, 1800);
       "att_order_a2": t = att_test_order::new(e, name, "a2");
       "att_order_rollback": t = att_test_order::new(e, name, "rollback");
