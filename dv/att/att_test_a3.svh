@@ -1,5 +1,4 @@
-// review case A3: rows that see no position in partial mode, run after jobs
-// of the same shape that leave NaNs and large values in both accumulators
+// review case A3 after jobs that leave NaNs and large values behind
 class att_test_a3 extends att_test_base;
   function new(att_env e, string name);
     super.new(e, name);

@@ -1,6 +1,4 @@
-// two good jobs, the failing job and two more behind it, once with SLVERR
-// and once with DECERR on the same source, each followed by the resume and
-// a fresh batch
+// an AXI error response on one source, amid a queue of jobs
 class att_test_errors extends att_test_base;
   localparam longint unsigned Top = 64'h1_0000_0000_0000;
   string source;
@@ -30,7 +28,7 @@ class att_test_errors extends att_test_base;
     return j;
   endfunction
 
-  // the job that fails, shaped so that the failing access lies mid-job
+  // failing job
   function att_job target_job();
     att_job j;
     case (source)
@@ -54,7 +52,7 @@ class att_test_errors extends att_test_base;
     return j;
   endfunction
 
-  // the error range for the round; the job's code
+  // error range and expected code
   function bit [7:0] inject(att_job j, bit [1:0] resp);
     longint unsigned addr;
     bit [7:0] code;
@@ -131,7 +129,7 @@ class att_test_errors extends att_test_base;
     return entry;
   endfunction
 
-  // K and V reads of the job before the given entry of the read log
+  // K and V reads before a read log entry
   function int reads_of(att_job j, int last);
     longint unsigned ranges[$][2];
     int count;
@@ -145,8 +143,9 @@ class att_test_errors extends att_test_base;
     for (int i = 0; i < last; i++) begin
       if (e.memory.read_log[i].accept_cycle < j.submit_cycle) continue;
       foreach (ranges[r])
-      if (att_scoreboard::overlaps(e.memory.read_log[i].addr, e.memory.read_log[i].beats,
-                                   ranges[r][0], ranges[r][1])) begin
+      if (att_scoreboard::overlaps(
+              e.memory.read_log[i].addr, e.memory.read_log[i].beats, ranges[r][0], ranges[r][1]
+          )) begin
         count++;
         break;
       end
@@ -223,7 +222,7 @@ class att_test_errors extends att_test_base;
     e.expect_reg(REG_JOB_COUNT, e.job_count);
     e.expect_reg(REG_RING_HEAD, e.head, 32'hFFFF);
 
-    // records in ring order, each after every burst before it has finished
+    // record order and timing
     entry = record_entry(target);
     if (entry < 0) begin
       tb_error("no record write of the failed job");
@@ -272,7 +271,7 @@ class att_test_errors extends att_test_base;
     e.expect_reg(REG_STATUS, {16'h0, code, 8'h02}, 32'h0000_FF03);
     if (e.sys.irq) tb_error("irq high after IRQ_STATUS was cleared");
 
-    // memory: only the earlier jobs and the failed one, and their records
+    // changed memory
     foreach (jobs[i]) begin
       if (jobs[i].number > target.number) continue;
       e.board.write_ranges(jobs[i], ranges);
@@ -325,7 +324,7 @@ class att_test_errors extends att_test_base;
     end
     check_halted(jobs, target, resp, code, errors_before, code == 8'hFF);
 
-    // the jobs behind it run after the resume, and a new batch after them
+    // resume and a fresh batch
     e.memory.clear_errors();
     e.write_reg(REG_CTRL, 32'h3);
     e.wait_done(1_000_000);
@@ -444,7 +443,7 @@ class att_test_errors extends att_test_base;
     return j;
   endfunction
 
-  // the spec's check in exact arithmetic, which a 64-bit sum can miss
+  // the page check in exact arithmetic, which a 64-bit sum can miss
   function bit page_fails(att_job j, longint unsigned page);
     bit [95:0] last;
     for (int is_v = 0; is_v < 2; is_v++) begin

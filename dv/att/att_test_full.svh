@@ -1,6 +1,4 @@
-// full queues reached at the ports: every read context busy, the K and V
-// rings full behind a late block, and the write buffer full behind a held
-// W channel
+// full queues, each reached and shown at the ports
 class att_test_full extends att_test_base;
   string kind;
 

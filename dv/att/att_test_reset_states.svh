@@ -1,7 +1,4 @@
-// reset at chosen points of the traffic: inside a read burst, inside a write
-// burst, with a record's response due, with a read address waiting, and
-// while halted; each with register accesses offered into the first cycle
-// after reset and a clean batch of jobs afterwards
+// reset at chosen points of the traffic
 class att_test_reset_states extends att_test_base;
   att_test_reset_first_cycle first_cycle;
 

@@ -1,5 +1,4 @@
-// a rolled-back sequence: job j reads positions 32 to 35 late, and job j + 1
-// appends over them; the append must wait for job j's good record
+// job j + 1 appends over positions 32 to 35, which job j reads late
 class att_test_rollback extends att_test_base;
   string kind;
   att_job first;
