@@ -1,12 +1,12 @@
 #!/bin/bash
 # usage: run_unit.sh [build dir] [build jobs]
-#        run_unit.sh --unit array|axi|racc [test ...]   (SEEDS="1 2 3" to change the seeds)
+#        run_unit.sh --unit array|axi|racc|att_softmax [test ...]   (SEEDS="1 2 3" to change the seeds)
 # The first form runs every unit testbench at once and counts its PASS and
 # FAIL lines, a unit whose build fails counting as one failure. The second
 # runs one unit into BUILD.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
-units="array axi racc"
+units="array axi racc att_softmax"
 jobs=2
 
 # every bench starts from random initial state, drawn again from the seed of
@@ -79,6 +79,25 @@ unit_racc() {
   done
 }
 
+# the attention units take the attention bench's model from dv/att and their
+# submodules from rtl/ by name. Their coverage files are named att_coverage so
+# that make coverage, which reports the matrix engine, does not count them.
+att_bench() {
+  local top=$1 unit=$2
+  build_bench "$build" "$top" -CFLAGS -O1 -Idv/tb -Idv/att -y rtl \
+    dv/unit/att/att_unit_pkg.sv "dv/unit/att/$top.sv" "rtl/bmx_att_$unit.v" \
+    "dv/checkers/bmx_att_${unit}_checker.sv"
+}
+
+unit_att_softmax() {
+  local test
+  seeds=${SEEDS:-"1 2"}
+  att_bench tb_att_softmax softmax || return 1
+  for test in ${*:-exp2 equal rise underflow special mask random}; do
+    run_seeds "$build/tb_att_softmax" "$build/att_coverage.$test" "$test"
+  done
+}
+
 # the unit's tests into $build; fails if a build or a run fails
 run_unit() {
   local unit=$1
@@ -89,6 +108,7 @@ run_unit() {
     array) unit_array "$@" || status=1 ;;
     axi) unit_axi "$@" || status=1 ;;
     racc) unit_racc "$@" || status=1 ;;
+    att_softmax) unit_att_softmax "$@" || status=1 ;;
     *)
       echo "unknown unit $unit, expected one of: $units"
       return 1
