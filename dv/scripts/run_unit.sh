@@ -1,12 +1,12 @@
 #!/bin/bash
 # usage: run_unit.sh [build dir] [build jobs]
-#        run_unit.sh --unit array|axi|racc|att_softmax [test ...]   (SEEDS="1 2 3" to change the seeds)
+#        run_unit.sh --unit array|axi|racc|att_softmax|att_pv [test ...]   (SEEDS="1 2 3" to change the seeds)
 # The first form runs every unit testbench at once and counts its PASS and
 # FAIL lines, a unit whose build fails counting as one failure. The second
 # runs one unit into BUILD.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
-units="array axi racc att_softmax"
+units="array axi racc att_softmax att_pv"
 jobs=2
 
 # every bench starts from random initial state, drawn again from the seed of
@@ -98,6 +98,15 @@ unit_att_softmax() {
   done
 }
 
+unit_att_pv() {
+  local test
+  seeds=${SEEDS:-"1 2"}
+  att_bench tb_att_pv pv || return 1
+  for test in ${*:-formats special first correction ties random}; do
+    run_seeds "$build/tb_att_pv" "$build/att_coverage.$test" "$test"
+  done
+}
+
 # the unit's tests into $build; fails if a build or a run fails
 run_unit() {
   local unit=$1
@@ -109,6 +118,7 @@ run_unit() {
     axi) unit_axi "$@" || status=1 ;;
     racc) unit_racc "$@" || status=1 ;;
     att_softmax) unit_att_softmax "$@" || status=1 ;;
+    att_pv) unit_att_pv "$@" || status=1 ;;
     *)
       echo "unknown unit $unit, expected one of: $units"
       return 1
