@@ -186,6 +186,123 @@ page address past 2^48 (0x16), review case A3, and line, branch and cover
 point coverage of the attention RTL. Each ``att_order_*`` test runs on one
 seed.
 
+Unit testbenches
+----------------
+
+The softmax unit and the value unit hold the engine's bit-exact arithmetic,
+so each has a testbench of its own in ``dv/unit/att``. A bench drives its
+unit's ports alone, under the handshakes of the Microarchitecture page (Unit
+interfaces), and is built with the unit's bound checker. Expected values
+come from the reference model. The package ``att_unit_pkg`` includes
+``att_fp32`` and ``att_ref_model`` unchanged and applies their EXP2, FP32
+rounding, block floating point and special-sum functions one block at a
+time, in the order of the model's job loop. The benches were written from
+the port lists, the unit descriptions of the Microarchitecture page and the
+Numerics section of the interface page, without reading the logic of either
+unit.
+
+``make test-unit`` runs both (units ``att_softmax`` and ``att_pv`` of
+``dv/scripts/run_unit.sh``, or ``dv/unit/att/run.sh softmax|pv``) on seeds 1
+and 2 from random initial state, with coverage counters. Their coverage files
+are named ``att_coverage.*.dat``, so ``make coverage``, which reports the
+matrix engine, does not count them. Each test prints counts of the cases it
+reached next to its PASS or FAIL line.
+
+The softmax bench (``tb_att_softmax``) sends each position's scores on
+``sc_*`` with random gaps, in jobs that alternate between the two contexts.
+A job's ``ctx_valid`` follows the statistics of the job before it in that
+context. ``p_*`` and ``st_*`` are taken under random ready. Every pass is
+checked for its header, the active, first, visible and zero flags of every
+lane, every p of every row that is not NaN and c of every block after a
+row's first. The statistics are checked for seen and NaN of all 16 rows and
+for m and l of every seen row that is not NaN.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scores
+   * - ``exp2``
+     - Distances below the row maximum at every table step of every integer
+       part (interpolation points 0, 1 and 1,023), at the cut-off of 20, at
+       each distance whose last rounding is an exact half and next to one,
+       from maxima of ±0, ±1, 0.5, 3, −7.25 and random multiples of 2^-16
+       in [−8, 8], so that every difference is exact
+   * - ``equal``
+     - Every visible score of a row equal, with +0 and −0 mixed
+   * - ``rise``
+     - A running maximum that rises in later blocks, by a table step, a tie
+       distance or a jump of 20 or more (c = 0)
+   * - ``underflow``
+     - Spreads of 17 to 40 and far wider, and both largest finite scores, so
+       that p underflows to 0
+   * - ``special``
+     - −inf scores, NaN and +inf scores (NaN rows), rows whose every score is
+       −inf, rows that are −inf for some blocks and finite later, and rows
+       that see no position of a block
+   * - ``mask``
+     - Prefix masks, random masks and rows that see no position of a block
+       or of the job
+   * - ``random``
+     - All of the above mixed with scores over the whole FP32 range, under
+       heavier backpressure
+
+The value bench (``tb_att_pv``) sends ``ctx_valid``, ``vblk_*`` and
+``p_*`` with random gaps and models the V ring. A V block takes a slot when
+it is offered and keeps it until ``vfree_valid``, and ring data is driven
+three cycles after each ``vrd_*`` request, with noise in every other cycle.
+After each ``accdone_*`` transfer, taken under random ready, the bench reads
+every accumulator word of every row that saw a position and compares it
+with the model. The p, c and flags of a pass follow the softmax unit's rules
+(p at most 1.0, 0 where hidden or −inf, first on a row's first active
+block), but are otherwise drawn at random. R, D and the KV format are
+random per job, and a job's last block may be short.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Values
+   * - ``formats``
+     - Each format's largest finite values, smallest normals and
+       subnormals, zeros of both signs, and exponents spread across the block
+   * - ``special``
+     - BF16 infinities and NaNs, E4M3 NaN, E5M2 infinities and NaNs, with
+       a −inf score on about 15% of the visible positions, so that an
+       infinite V meets both p = 0 from underflow and a −inf score
+   * - ``first``
+     - Up to six blocks, rows whose first visible block comes late, after
+       jobs that can leave NaN and infinities in the same context's words
+   * - ``correction``
+     - Up to eight blocks, with c of 0, 1.0, 2^-16 to 3 · 2^-16 and random
+   * - ``ties``
+     - BF16 at D = 64 with R of 1 or 2, where every other block of row 0
+       holds one position with p = 1.0 and a V element of one or three
+       halves of the last place of the corrected accumulator, so that the
+       sum is an exact tie
+   * - ``random``
+     - Every format with a few special values, under heavier backpressure
+       and with at most two V blocks in the ring
+
+The value bench counts every block sum and accumulation whose exact value
+lies halfway between two FP32 values. On both seeds every value test met
+such ties rounded to even and rounded up, and the ``ties`` test fails if it
+meets none of one kind. The softmax bench counts the EXP2 results whose last
+rounding meets an exact half, about a thousand per seed in ``exp2``.
+
+Both benches passed every test on seeds 1 and 2 (14 softmax runs and 12
+value runs, ``dv/scripts/run_unit.sh --unit att_softmax`` and ``--unit
+att_pv``). On the shared machine each bench took about four minutes to build
+with two compile jobs, and its runs took about 3 s (softmax) and 9 s
+(value) in all.
+
+The specification gives EXP2(y, y) = 2^16 without exception, and the model
+returns it for c = EXP2(m', m) when a row has seen only −inf scores so far
+and sees only −inf again (m = m' = −inf). The softmax unit kills that
+correction (c = 0), as its description states. The bench accepts either
+value there and counts the cases, because l is +0 and the accumulator is +0
+or NaN in that state, and both values of c give the same results.
+
 Cover points
 ------------
 

@@ -149,9 +149,10 @@ array at 4 × 4, and fails when a file in `rtl/` or `dv/checkers/` differs from
 the output of `verible-verilog-format` with the flags in the Makefile (`make
 format` rewrites them). `make elab` reads each engine into Yosys and checks
 it for latches, combinational loops, undriven and multiply driven nets.
-`make test` runs the unit testbenches of the AXI master, the MAC array and the
-row accumulate units, then the top-level regressions of the two engines side
-by side, with random initial state and the bound assertion checkers on. Each
+`make test` runs the unit testbenches of the AXI master, the MAC array, the
+row accumulate units and the attention engine's softmax and value units, then
+the top-level regressions of the two engines side by side, with random
+initial state and the bound assertion checkers on. Each
 top-level job is checked byte for byte against the engine's reference model
 and again in float64 with NumPy and ml-dtypes. The tests of the known-issues
 lists (`dv/tests/cases/known.list` and `att_known.list`) run first and are
@@ -307,7 +308,7 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 - The ring buffer commits a written beat within 4 cycles, which the walker's
   announcement of a block relies on. This rests on the unit's bound checker
   and its runs, not on a proof.
-- No line, branch or cover point coverage of the attention RTL is collected
-  or reported, it has no formal proofs and no mutants, the softmax and value
-  units have no committed unit testbenches, and its units have not been
-  synthesized or placed.
+- No line, branch or cover point coverage of the attention RTL is reported
+  (the softmax and value unit benches write theirs to
+  `att_coverage.*.dat`, which `make coverage` leaves out), it has no formal
+  proofs and no mutants, and its units have not been synthesized or placed.
