@@ -147,7 +147,7 @@ module tb_att_softmax;
     return att_fp32::from_integer(delta, -16);
   endfunction
 
-  // a small anchor keeps anchor - delta exact
+  // a narrow anchor keeps anchor - delta exact
   function automatic bit [31:0] random_anchor(bit narrow);
     case ($urandom % (narrow ? 8 : 10))
       0: return 32'h0000_0000;
