@@ -298,10 +298,11 @@ class att_ref_model;
       bit [31:0] number;
       number = image.get32(j.table_base + 4 * page);
       for (int is_v = 0; is_v < 2; is_v++) begin
-        longint unsigned addr;
-        addr = (is_v ? j.v_base : j.k_base) + longint'(number) * j.page_stride;
-        if (addr + longint'(j.page_size() - 1) * j.token_stride + j.row_bytes() >
-            64'h1_0000_0000_0000)
+        // a 32-bit page number times a 32-bit stride can pass 2^64
+        bit [79:0] addr;
+        addr = 80'(is_v ? j.v_base : j.k_base) + 80'(number) * 80'(j.page_stride);
+        if (addr + 80'(j.page_size() - 1) * 80'(j.token_stride) + 80'(j.row_bytes()) >
+            80'h1_0000_0000_0000)
           return 8'h16;
       end
     end

@@ -487,11 +487,7 @@ class att_test_errors extends att_test_base;
       jobs.push_back(plain(40, 1));
       e.submit(jobs, 0);
       if (target.expected_code != 8'h16)
-        tb_info(
-            $sformatf(
-            "the model gave code %h for a page past 2^48; the test expects 16", target.expected_code
-            ));
-      target.expected_code = 8'h16;
+        tb_error($sformatf("the model gave code %h for a page past 2^48", target.expected_code));
       errors_before = e.errors_seen;
       e.board.snapshot();
       e.ring_doorbell();

@@ -71,15 +71,20 @@ module bmx_att_pv_checker (
   endclocking
   default disable iff (!rst_n || flush);
 
-  // handshakes hold their payload, unless the job is poisoned
+  // handshakes hold their payload, unless the job is poisoned, which may
+  // also withdraw an offer in the cycle the poison bit rises
   a_vblk_hold :
-  assert property (vblk_valid && !vblk_ready && !poison[vblk_job] |=> vblk_valid && $stable(
+  assert property (vblk_valid && !vblk_ready && !poison[vblk_job] |=> (vblk_valid && $stable(
       {vblk_ctx, vblk_slot, vblk_pos0, vblk_last}
-  ));
+  )) || poison[$past(
+      vblk_job
+  )]);
   a_p_hold :
-  assert property (p_valid && !p_ready && !poison[p_job] |=> p_valid && $stable(
+  assert property (p_valid && !p_ready && !poison[p_job] |=> (p_valid && $stable(
       {p_ctx, p_pass, p_value, p_corr, p_active, p_first, p_visible, p_zero, p_job_last}
-  ));
+  )) || poison[$past(
+      p_job
+  )]);
   a_accdone_hold :
   assert property (accdone_valid && !accdone_ready |=> (accdone_valid && $stable(
       accdone_ctx

@@ -12,6 +12,7 @@ module bmx_att_qk_checker (
     input logic                                       kblk_valid,
     input logic                                       kblk_ready,
     input logic [                 `BMX_ATT_CTX_W-1:0] kblk_ctx,
+    input logic [                     `BMX_JOB_W-1:0] kblk_job,
     input logic [                `BMX_ATT_SLOT_W-1:0] kblk_slot,
     input logic [                 `BMX_ATT_POS_W-1:0] kblk_pos0,
     input logic                                       kblk_last,
@@ -72,11 +73,14 @@ module bmx_att_qk_checker (
   a_known_outputs :
   assert property (!$isunknown({kblk_ready, kfree_valid, krd_valid, sc_valid, qk_idle}));
 
-  // handshakes hold their payload
+  // handshakes hold their payload; a block of a poisoned job may be
+  // withdrawn, also in the cycle its poison bit rises
   a_kblk_hold :
-  assert property (kblk_valid && !kblk_ready |=> kblk_valid && $stable(
+  assert property (kblk_valid && !kblk_ready && !poison[kblk_job] |=> (kblk_valid && $stable(
       {kblk_ctx, kblk_slot, kblk_pos0, kblk_last}
-  ));
+  )) || poison[$past(
+      kblk_job
+  )]);
   a_sc_hold :
   assert property (sc_valid && !sc_ready |=> sc_valid && $stable(
       {sc_ctx, sc_pass, sc_pos, sc_score, sc_class, sc_visible, sc_job_last}
@@ -209,6 +213,7 @@ bind bmx_att_qk bmx_att_qk_checker u_qk_checker (
     .kblk_valid   (kblk_valid),
     .kblk_ready   (kblk_ready),
     .kblk_ctx     (kblk_ctx),
+    .kblk_job     (u_issue.job_reg[kblk_ctx]),
     .kblk_slot    (kblk_slot),
     .kblk_pos0    (kblk_pos0),
     .kblk_last    (kblk_last),

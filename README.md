@@ -305,19 +305,6 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   the fatal 0xFF, `att_error_*` and `att_rollback_*`), the page check past
   2^48 (0x16, `att_error_page`) and review case A3 (`att_a3`), each test on
   one seed. Only one access fails per round.
-- `att_error_k` (seed 33), `att_error_v` (seed 101) and
-  `att_rollback_read_error` (seed 101) fail on bound checker assertions,
-  not on results. The score unit's checker requires `kblk_valid` to be held
-  until `kblk_ready` even when its tag is poisoned, and the value unit's
-  checker excuses a withdrawn `p_valid` only when the poison bit was already
-  set a cycle earlier. The Microarchitecture page (Poison and flush) lets
-  both offers be withdrawn when their tag is poisoned, and in `att_error_k`
-  the softmax unit drops `p_valid` in the cycle the bit rises. The checkers
-  must be changed, and the tests stand in the known-issues list until then.
-- The reference model's page check (`att_ref_model::check_pages`) adds in
-  64 bits, so a page number of 2^32 − 1 with a page stride of 2^32 − 32
-  wraps and passes it. `att_error_page` sets the expected code itself for
-  that job.
 - The ring buffer commits a written beat within 4 cycles, which the walker's
   announcement of a block relies on. This rests on the unit's bound checker
   and its runs, not on a proof.
