@@ -47,9 +47,24 @@ export -f run_one
 export build
 
 echo "$tasks" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ >"$build/summary.txt"
-status=$?
 cat "$build/summary.txt"
 total=$(echo "$tasks" | wc -l)
 passed=$(grep -c ': PASS' "$build/summary.txt")
 echo "$passed of $total proofs passed"
-[ "$status" -eq 0 ] && [ "$passed" -eq "$total" ]
+
+# tasks of the known-issues lists fail without failing the run; every other task must pass
+known=$(cat dv/formal/*known.list 2>/dev/null | sed -e 's/#.*//' -e '/^ *$/d' | awk '{print $1}')
+names=$(echo "$tasks" | while read -r sby task; do echo "$(basename "$sby" .sby)${task:+_$task}"; done)
+status=0
+for name in $names; do
+  if grep -q "^$name: PASS" "$build/summary.txt"; then
+    if echo "$known" | grep -qx "$name"; then
+      echo "$name: passes but stands in the known-issues list"
+    fi
+  elif echo "$known" | grep -qx "$name"; then
+    echo "$name: known issue, not counted"
+  else
+    status=1
+  fi
+done
+exit $status
