@@ -366,3 +366,91 @@ bind bmx_att_out bmx_att_out_checker u_checker (
     .app_row_level    (u_append.row_level),
     .core_busy        (u_factor.core_busy)
 );
+
+// accumulator buffers: read only between their hand-over and their release, released once
+// the last read's data and the statistics have been taken; writes only through the gate
+module bmx_att_out_proof_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                      flush,
+    input logic [     `BMX_JOBS-1:0] write_open,
+    input logic                      accdone_valid,
+    input logic                      accdone_ready,
+    input logic [`BMX_ATT_CTX_W-1:0] accdone_ctx,
+    input logic                      ctx_valid,
+    input logic [`BMX_ATT_CTX_W-1:0] ctx_ctx,
+    input logic                      st_valid,
+    input logic                      st_ready,
+    input logic [`BMX_ATT_CTX_W-1:0] st_ctx,
+    input logic                      acc_rd_valid,
+    input logic [`BMX_ATT_CTX_W-1:0] acc_rd_ctx,
+    input logic                      ctx_free_valid,
+    input logic [`BMX_ATT_CTX_W-1:0] ctx_free_ctx,
+    input logic                      wq_valid,
+    input logic                      wq_ready,
+    input logic                      wq_drop,
+    input logic [    `BMX_JOB_W-1:0] wq_job
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  logic [`BMX_ATT_CTXS-1:0] handed_reg;
+  logic [`BMX_ATT_CTXS-1:0] stats_owed_reg;
+  logic rd_past_valid_reg;
+  logic [`BMX_ATT_CTX_W-1:0] rd_past_ctx_reg;
+
+  always_ff @(posedge clk) begin
+    rd_past_valid_reg <= rst_n && acc_rd_valid;
+    rd_past_ctx_reg   <= acc_rd_ctx;
+    if (!rst_n || flush) begin
+      handed_reg     <= '0;
+      stats_owed_reg <= '0;
+    end else begin
+      if (ctx_free_valid) handed_reg[ctx_free_ctx] <= 1'b0;
+      if (accdone_valid && accdone_ready) handed_reg[accdone_ctx] <= 1'b1;
+      if (st_valid && st_ready) stats_owed_reg[st_ctx] <= 1'b0;
+      if (ctx_valid) stats_owed_reg[ctx_ctx] <= 1'b1;
+    end
+  end
+
+  a_acc_rd_owned :
+  assert property (acc_rd_valid |-> handed_reg[acc_rd_ctx]);
+  a_free_owned :
+  assert property (ctx_free_valid |-> handed_reg[ctx_free_ctx]);
+  a_free_landed :
+  assert property (ctx_free_valid |-> !(acc_rd_valid && (acc_rd_ctx == ctx_free_ctx)) &&
+                   !(rd_past_valid_reg && (rd_past_ctx_reg == ctx_free_ctx)));
+  // a partial job hands its statistics over in the cycle of its release
+  a_free_stats :
+  assert property (ctx_free_valid |-> !stats_owed_reg[ctx_free_ctx] ||
+                   (st_valid && st_ready && (st_ctx == ctx_free_ctx)));
+  a_write_gate :
+  assert property (wq_valid && wq_ready && !wq_drop |-> write_open[wq_job]);
+
+endmodule
+
+bind bmx_att_out bmx_att_out_proof_checker u_proof_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .write_open    (write_open),
+    .accdone_valid (accdone_valid),
+    .accdone_ready (accdone_ready),
+    .accdone_ctx   (accdone_ctx),
+    .ctx_valid     (ctx_valid),
+    .ctx_ctx       (ctx_ctx),
+    .st_valid      (st_valid),
+    .st_ready      (st_ready),
+    .st_ctx        (st_ctx),
+    .acc_rd_valid  (acc_rd_valid),
+    .acc_rd_ctx    (acc_rd_ctx),
+    .ctx_free_valid(ctx_free_valid),
+    .ctx_free_ctx  (ctx_free_ctx),
+    .wq_valid      (wq_valid),
+    .wq_ready      (wq_ready),
+    .wq_drop       (wq_drop),
+    .wq_job        (wq_job)
+);

@@ -239,3 +239,73 @@ bind bmx_att_pv bmx_att_pv_checker u_checker (
     .corr_one(u_acc.g_lane[0].u_mul.in_b == `BMX_ATT_FP32_ONE),
     .corr_zero(u_acc.corr_dly_reg == 32'd0)
 );
+
+// value slots: freed at most once per block taken, oldest first, read only while held, and
+// freed only once the data of their last read has come back
+module bmx_att_pv_proof_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                       flush,
+    input logic                       vblk_valid,
+    input logic                       vblk_ready,
+    input logic [`BMX_ATT_SLOT_W-1:0] vblk_slot,
+    input logic                       vfree_valid,
+    input logic                       vrd_valid,
+    input logic [`BMX_ATT_SLOT_W-1:0] vrd_slot
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  // a dropped block is never freed and stays here until the flush
+  logic [`BMX_ATT_SLOT_W-1:0] held_slot_reg[$];
+  logic [ `BMX_ATT_SLOTS-1:0] slot_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      held_slot_reg.delete();
+    end else begin
+      if (vfree_valid && (held_slot_reg.size() != 0)) void'(held_slot_reg.pop_front());
+      if (vblk_valid && vblk_ready) held_slot_reg.push_back(vblk_slot);
+    end
+  end
+
+  always_comb begin
+    slot_held = '0;
+    foreach (held_slot_reg[i]) slot_held[held_slot_reg[i]] = 1'b1;
+  end
+
+  a_vfree_owed :
+  assert property (vfree_valid |-> held_slot_reg.size() != 0);
+  a_vrd_held :
+  assert property (vrd_valid |-> slot_held[vrd_slot]);
+  // reads of the last two cycles
+  logic [1:0] rd_past_valid_reg;
+  logic [`BMX_ATT_SLOT_W-1:0] rd_past_slot_reg[2];
+
+  always_ff @(posedge clk) begin
+    rd_past_valid_reg   <= rst_n ? {rd_past_valid_reg[0], vrd_valid} : 2'b00;
+    rd_past_slot_reg[0] <= vrd_slot;
+    rd_past_slot_reg[1] <= rd_past_slot_reg[0];
+  end
+
+  a_vfree_landed :
+  assert property (vfree_valid |-> !(vrd_valid && (vrd_slot == held_slot_reg[0])) &&
+                   !(rd_past_valid_reg[0] && (rd_past_slot_reg[0] == held_slot_reg[0])) &&
+                   !(rd_past_valid_reg[1] && (rd_past_slot_reg[1] == held_slot_reg[0])));
+
+endmodule
+
+bind bmx_att_pv bmx_att_pv_proof_checker u_proof_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .vblk_valid (vblk_valid),
+    .vblk_ready (vblk_ready),
+    .vblk_slot  (vblk_slot),
+    .vfree_valid(vfree_valid),
+    .vrd_valid  (vrd_valid),
+    .vrd_slot   (vrd_slot)
+);

@@ -205,3 +205,54 @@ bind bmx_att_qk bmx_att_qk_checker u_qk_checker (
     .feeding      (u_score.feeding_reg),
     .feed_step    (u_score.step_reg)
 );
+
+// key slots: freed once per block taken, oldest first, and read only while held
+module bmx_att_qk_proof_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                       flush,
+    input logic                       kblk_valid,
+    input logic                       kblk_ready,
+    input logic [`BMX_ATT_SLOT_W-1:0] kblk_slot,
+    input logic                       kfree_valid,
+    input logic                       krd_valid,
+    input logic [`BMX_ATT_SLOT_W-1:0] krd_slot
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  logic [`BMX_ATT_SLOT_W-1:0] held_slot_reg[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      held_slot_reg.delete();
+    end else begin
+      if (kfree_valid && (held_slot_reg.size() != 0)) void'(held_slot_reg.pop_front());
+      if (kblk_valid && kblk_ready) held_slot_reg.push_back(kblk_slot);
+    end
+  end
+
+  a_kfree_owed :
+  assert property (kfree_valid |-> held_slot_reg.size() != 0);
+  a_held_bound :
+  assert property (held_slot_reg.size() <= 3);
+  // the request that ends a block's last pass comes with its kfree_valid at the latest
+  a_krd_held :
+  assert property (krd_valid |-> (held_slot_reg.size() != 0) && (krd_slot == held_slot_reg[0]));
+
+endmodule
+
+bind bmx_att_qk bmx_att_qk_proof_checker u_proof_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .kblk_valid (kblk_valid),
+    .kblk_ready (kblk_ready),
+    .kblk_slot  (kblk_slot),
+    .kfree_valid(kfree_valid),
+    .krd_valid  (krd_valid),
+    .krd_slot   (krd_slot)
+);

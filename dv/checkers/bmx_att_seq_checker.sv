@@ -289,3 +289,63 @@ bind bmx_att_seq bmx_att_seq_checker u_checker (
     .ctx_busy      (ctx_busy_reg),
     .records       (records_reg)
 );
+
+// the walker starts a job on the context that the job was given, while it still owns it
+module bmx_att_seq_proof_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                      ctx_valid,
+    input logic [`BMX_ATT_CTX_W-1:0] ctx_ctx,
+    input logic [    `BMX_JOB_W-1:0] ctx_job,
+    input logic                      flush,
+    input logic                      walk_valid,
+    input logic [`BMX_ATT_CTX_W-1:0] walk_ctx,
+    input logic                      ctx_free_valid,
+    input logic [`BMX_ATT_CTX_W-1:0] ctx_free_ctx,
+    input logic [    `BMX_JOB_W-1:0] walk_ptr
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [`BMX_ATT_CTX_W-1:0] ctx_of_reg[`BMX_JOBS];
+  logic [`BMX_ATT_CTXS-1:0] owned_reg;
+  logic [`BMX_ATT_CTX_W-1:0] walk_tag_ctx;
+  logic walk_ctx_owned;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      owned_reg <= '0;
+    end else begin
+      if (ctx_free_valid) owned_reg[ctx_free_ctx] <= 1'b0;
+      if (ctx_valid) begin
+        owned_reg[ctx_ctx]  <= 1'b1;
+        ctx_of_reg[ctx_job] <= ctx_ctx;
+      end
+    end
+  end
+
+  // a job can be offered in the cycle of its ctx_valid
+  assign walk_tag_ctx   = (ctx_valid && (ctx_job == walk_ptr)) ? ctx_ctx : ctx_of_reg[walk_ptr];
+  assign walk_ctx_owned = owned_reg[walk_ctx] || (ctx_valid && (ctx_ctx == walk_ctx));
+
+  a_walk_ctx :
+  assert property (walk_valid |-> walk_ctx_owned && (walk_tag_ctx == walk_ctx));
+
+endmodule
+
+bind bmx_att_seq bmx_att_seq_proof_checker u_proof_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctx_valid     (ctx_valid),
+    .ctx_ctx       (ctx_ctx),
+    .ctx_job       (ctx_job),
+    .flush         (flush),
+    .walk_valid    (walk_valid),
+    .walk_ctx      (walk_ctx),
+    .ctx_free_valid(ctx_free_valid),
+    .ctx_free_ctx  (ctx_free_ctx),
+    .walk_ptr      (walk_ptr_reg)
+);

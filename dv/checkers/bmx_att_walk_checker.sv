@@ -312,3 +312,107 @@ module bmx_att_walk_checker (
 endmodule
 
 bind bmx_att_walk bmx_att_walk_checker u_checker (.*);
+
+// K and V rows: the requests of each opened block cover its rows once, in order, with no
+// beat past its last row, before the block is announced
+module bmx_att_walk_proof_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                        flush,
+    input logic                        rq_valid,
+    input logic                        rq_ready,
+    input logic [    `BMX_BYTES_W-1:0] rq_bytes,
+    input logic [     `BMX_DEST_W-1:0] rq_dest,
+    input logic [`BMX_DEST_ADDR_W-1:0] rq_dest_addr,
+    input logic                        kv_open_valid,
+    input logic                        kv_open_v,
+    input logic [ `BMX_ATT_SLOT_W-1:0] kv_open_slot,
+    input logic [  `BMX_ATT_BLOCK-1:0] kv_open_mask,
+    input logic                        kblk_valid,
+    input logic                        kblk_ready,
+    input logic                        vblk_valid,
+    input logic                        vblk_ready,
+    input logic [                 2:0] ring_shift
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  typedef struct {
+    logic v;
+    int unsigned next;
+    int unsigned left;
+  } block_t;
+
+  block_t opened_reg[$];
+  int unsigned read_reg[2];
+  int unsigned taken_reg[2];
+  logic rq_kv;
+  logic rq_v;
+  int unsigned rq_beats;
+  logic head_done;
+
+  assign rq_kv = rq_valid && rq_ready &&
+      ((rq_dest == `BMX_ATT_DEST_K) || (rq_dest == `BMX_ATT_DEST_V));
+  assign rq_v = (rq_dest == `BMX_ATT_DEST_V);
+  assign rq_beats = int'(rq_bytes) / 32;
+  assign head_done = rq_kv && (opened_reg.size() != 0) && (rq_beats == opened_reg[0].left);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      opened_reg.delete();
+      read_reg  <= '{0, 0};
+      taken_reg <= '{0, 0};
+    end else begin
+      if (head_done) begin
+        read_reg[opened_reg[0].v] <= read_reg[opened_reg[0].v] + 1;
+        void'(opened_reg.pop_front());
+      end else if (rq_kv && (opened_reg.size() != 0)) begin
+        // the head is replaced whole, because a queue element takes no nonblocking write
+        opened_reg.push_front('{opened_reg[0].v, opened_reg[0].next + rq_beats,
+                              opened_reg[0].left - rq_beats});
+        opened_reg.delete(1);
+      end
+      if (kv_open_valid) begin
+        opened_reg.push_back('{kv_open_v, int'(kv_open_slot) << (ring_shift + 4),
+                             $countones(kv_open_mask) << ring_shift});
+      end
+      if (kblk_valid && kblk_ready) taken_reg[0] <= taken_reg[0] + 1;
+      if (vblk_valid && vblk_ready) taken_reg[1] <= taken_reg[1] + 1;
+    end
+  end
+
+  a_rq_block :
+  assert property (rq_kv |-> (opened_reg.size() != 0) && (rq_v == opened_reg[0].v));
+  a_rq_next :
+  assert property (rq_kv |-> int'(rq_dest_addr) == opened_reg[0].next);
+  a_rq_inside :
+  assert property (rq_kv |-> (rq_beats != 0) && (rq_beats <= opened_reg[0].left));
+  a_kblk_read :
+  assert property (kblk_valid |-> read_reg[0] > taken_reg[0]);
+  a_vblk_read :
+  assert property (vblk_valid |-> read_reg[1] > taken_reg[1]);
+
+endmodule
+
+bind bmx_att_walk bmx_att_walk_proof_checker u_proof_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .rq_valid     (rq_valid),
+    .rq_ready     (rq_ready),
+    .rq_bytes     (rq_bytes),
+    .rq_dest      (rq_dest),
+    .rq_dest_addr (rq_dest_addr),
+    .kv_open_valid(kv_open_valid),
+    .kv_open_v    (kv_open_v),
+    .kv_open_slot (kv_open_slot),
+    .kv_open_mask (kv_open_mask),
+    .kblk_valid   (kblk_valid),
+    .kblk_ready   (kblk_ready),
+    .vblk_valid   (vblk_valid),
+    .vblk_ready   (vblk_ready),
+    .ring_shift   (u_kv.ring_shift_reg)
+);
