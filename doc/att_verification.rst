@@ -194,3 +194,192 @@ and long write responses, and check that the rule holds.
    * - Fence
      - Job 1 with the fence bit reads before job 0's O has landed.
        ``att_order_fence`` (job 1 takes job 0's O rows as its Q)
+
+Formal proofs
+-------------
+
+``make formal`` runs the attention engine's SymbiYosys tasks beside the
+matrix engine's, through ``dv/scripts/run_formal.sh`` and in the same way
+(Verification, Formal proofs): each task reads one unit of the shipped RTL
+into a wrapper in ``dv/formal`` (``bmx_att_*_formal.sv``), the wrapper drives
+the unit's inputs freely under assumptions that state what its neighbours
+promise, keeps small trackers of what has been handed over and answered, and
+states each property as an immediate assertion of one expression. Only the
+logic in the cone of the assertions and assumptions is kept, so data paths
+drop out. A proof (``prove``, abc pdr) holds for every reachable state. A
+bounded task (``bmc``, abc bmc3) covers every trace of the stated number of
+cycles from reset and says nothing beyond it. Every assumption sits in the
+wrapper under a comment.
+
+Each property is also written as concurrent SVA in the unit's bound checker,
+so that it runs in every attention test. The KV buffer's properties and the
+sequencer's ordering properties were in the checkers already, under the names
+given below. The others sit in a second checker module at the end of the
+unit's checker file (``bmx_att_*_proof_checker``), bound to the same unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 10 10 9 9
+
+   * - Task (unit)
+     - Properties
+     - Mode
+     - Depth
+     - Result
+     - Time (s)
+   * - ``bmx_att_kv_k``, ``bmx_att_kv_v`` (``bmx_att_kv``)
+     - ``a_k_commit``, ``a_v_commit``: every beat that waits in a ring's
+       write pool is in its bank within 4 cycles of its arrival
+       (``BMX_ATT_KV_COMMIT``). ``a_k_pool_room``, ``a_v_pool_room``: no
+       beat enters a full pool. ``a_k_bank_once``, ``a_v_bank_once``: no
+       bank sees two accesses in one cycle.
+     - bmc
+     - 20 cycles
+     - PASS
+     - 333, 336
+   * - ``bmx_att_seq`` (``bmx_att_seq``)
+     - ``a_ctx_free``: a context goes to a job only while no other job
+       owns it. ``a_walk_ctx``: the walker starts a job on its own context.
+       ``a_walk_order``: walker starts in ring order, once per job.
+       ``a_fence``: a fenced job starts only as the oldest job, with every
+       earlier record back. ``a_write_gate``: ``write_open`` only for the
+       oldest job and only with every earlier record back good.
+       ``a_done_order``: good dones in ring order, after the job's
+       ``odone`` and with its ``wr_pending`` low.
+     - prove
+     - unbounded
+     - PASS
+     - 392
+   * - ``bmx_att_qk`` (``bmx_att_qk_issue``)
+     - ``a_kfree_owed``: a K slot is freed only for a block taken and not
+       yet freed, oldest first. ``a_held_bound``: at most three blocks are
+       held. ``a_krd_held``: the K ring is read only at the oldest block not
+       yet freed, so the request that ends the block's last pass comes with
+       its ``kfree_valid`` at the latest.
+     - prove
+     - unbounded
+     - PASS
+     - 1
+   * - ``bmx_att_pv`` (``bmx_att_pv``)
+     - ``a_vfree_owed``, ``a_held_bound``: as for K. ``a_vrd_held``: the V
+       ring is read only at blocks taken and not yet freed.
+       ``a_vfree_landed``: a V slot is freed only once the data of its last
+       read has come back (no read of it in the cycle of the free or the
+       two before).
+     - prove
+     - unbounded
+     - PASS
+     - 13
+   * - ``bmx_att_out_own`` (``bmx_att_out``)
+     - ``a_acc_rd_owned``: an accumulator buffer is read only between its
+       ``accdone`` and its ``ctx_free_valid``. ``a_free_owned``: only a
+       buffer that was handed over is released. ``a_free_landed``: a buffer
+       is released only once the data of its last read has been taken.
+     - bmc
+     - 20 cycles
+     - PASS
+     - 10
+   * - ``bmx_att_out_gate`` (``bmx_att_out``)
+     - ``a_write_gate``: no append, O or statistics burst header is
+       accepted without ``wq_drop`` unless ``write_open`` of its tag is high.
+     - bmc
+     - 20 cycles
+     - PASS
+     - 158
+   * - ``bmx_att_out_reset`` (``bmx_att_out``)
+     - The properties of ``bmx_att_out_own`` from any register state at
+       reset (see below)
+     - bmc
+     - 20 cycles
+     - FAIL (known)
+     - 11
+   * - ``bmx_att_walk`` (``bmx_att_walk_kv``)
+     - ``a_block_count``, ``a_block_rows``: each ring opens blocks 0 to
+       the job's last once, each with 16 rows and the last with
+       ``last_rows``. ``a_kblk_pos``, ``a_vblk_pos``: block b is announced
+       with first position S + 16b. ``a_rq_block``, ``a_rq_next``,
+       ``a_rq_inside``, ``a_rq_size``: each K or V request reads the next
+       rows of the oldest block not yet read, of up to 16 beats and no beat
+       past the block's last row. ``a_kblk_read``, ``a_vblk_read``: a block
+       is announced only after all its rows have been requested.
+     - bmc
+     - 16 cycles
+     - PASS
+     - 76
+
+The times are wall-clock seconds from one run of ``dv/scripts/run_formal.sh``
+with two tasks at a time, on a machine shared with other work at a load
+average of about 20 to 35. That run took 771 s for all 17 tasks of both
+engines, and the matrix engine's 8 tasks took 206 s of it.
+
+The sizes and assumptions are these.
+
+- The KV buffer runs one job's format and D (any of the three formats and
+  three values of D, chosen freely) with no flush. Its read stream holds at
+  most four requests in flight, interleaved beat by beat in any order. Each
+  request asks for whole rows of one ring, 1 to 16 beats from a row
+  boundary, as the walker issues them, and the AXI master keeps the two
+  parts of a request split at 4 KB on one ID. Ring reads follow the score
+  and value units' order: a pass runs position by position (K) or slice by
+  slice (V) over the 16 positions of an opened slot, with gaps at any point,
+  and a new pass starts only after the last one has ended. Each ring is a
+  task of its own, with the other ring idle. The bound is not proved for
+  more than four interleaved requests, and abc pdr did not converge in 15
+  minutes on a task that held both rings.
+- The sequencer takes any jobs and error responses. The host holds an
+  offer until it is taken, answers a good done with at most one ``rec_ok``
+  and aborts only on a failed record write. The output unit frees only the
+  context of a job that the walker has taken and starts no write of a job
+  after its ``odone``, and write errors carry their own codes.
+- The score and value units take blocks on any slot that no earlier block
+  still holds. The value unit's proof runs without poison, because a
+  dropped V block is never freed and waits for the flush.
+- The output unit's tasks take jobs of D = 64 and one or two rows, any mix
+  of normalized, partial, BF16 and append jobs, and any write handshake. A
+  context is given only once it is free, the value unit and the softmax
+  unit hand it over once per job, the softmax unit holds its statistics
+  offer unless the job is poisoned, poison holds until the flush, a write
+  gate stays open until the job's ``odone``, and appended rows come only
+  while a gate is open. abc pdr did not converge on either task in 15
+  minutes.
+- The walker's task reads ``bmx_att_walk_kv`` alone, for one job of up to
+  four blocks, with pages of 16 to 64 positions, any row size and
+  coalescing, no append holds, no poison, and read completions in issue
+  order. It checks ring addresses and lengths, not the memory addresses of
+  the rows, which the scoreboard's byte comparison covers. Its 16 cycles
+  reach the first requests of a job, not a whole job, and abc pdr did not
+  converge on it in 15 minutes.
+
+The proofs do not cover the memory side of the walker (page addresses, the
+4 KB split and the bytes read), the walker's append holds (a K or V read of
+a job waits for every append write of earlier jobs), the fence inside the
+walker, the Q buffers' writes, and the statistics hand-over of the output
+unit, which its checker asserts (``a_free_stats``) but which has no proof.
+
+The output unit does not reset ``word_reg`` and ``job_bf16_reg``. A reset
+that lands while a BF16 job has issued the even word of a pair leaves the
+pair open, and in the first cycle after reset the unit issues one
+accumulator read of no job, whose word then moves down the pipeline. Task
+``bmx_att_out_reset`` finds this in 3 cycles (reset with ``word_reg`` = 30
+in state ``J_ROWS`` and ``job_bf16_reg`` set, expected no accumulator read
+before an ``accdone``, seen ``acc_rd_valid`` in the second cycle after reset).
+It stands in ``dv/formal/bmx_att_known.list``, whose tasks
+``run_formal.sh`` runs and reports without failing the target, and the
+other output tasks assume a reset state without it.
+
+The concurrent twins of these properties sit in the bound checkers:
+``a_k_commit``, ``a_v_commit``, ``a_k_pool_room``, ``a_v_pool_room``,
+``a_k_bank_once`` and ``a_v_bank_once`` in ``bmx_att_kv_checker``;
+``a_ctx_not_busy``, ``a_walk_order``, ``a_fence``, ``a_write_open`` and
+``a_done_order`` in ``bmx_att_seq_checker``, with ``a_walk_ctx`` in
+``bmx_att_seq_proof_checker``; and the properties of the score, value,
+output and walker tasks under the same names in the
+``bmx_att_*_proof_checker`` modules (the walker's block counts and first
+positions excepted, because they need the job's fields). In simulation the
+value unit's checker keeps a dropped block until the flush. The tests
+``att_single_bf16_r8`` (seed 5), ``att_queue`` (7), ``att_random`` (11),
+``att_append`` (1), ``att_order_a5`` (1), ``att_reset_traffic`` (16) and
+``att_reset_first_cycle`` (17) pass with them, and so do the other tests of
+``dv/tests/cases/att_regress.list`` on their listed seeds (24 tests in all,
+``BENCH=att dv/scripts/run_tests.sh``). The long list and the known-issues
+list were not run with them.

@@ -158,7 +158,9 @@ lists (`dv/tests/cases/known.list` and `att_known.list`) run first and are
 reported without failing the target. Every testbench is built with coverage
 counters, and `make coverage` reports line and branch coverage of the matrix
 engine's `rtl/` per unit and the cover points from what `make test` left.
-`make formal` runs the SymbiYosys proofs (Verification, Formal proofs). `make
+`make formal` runs the SymbiYosys proofs of both engines (Verification and
+Attention engine verification, Formal proofs), and reports the tasks of the
+known-issues list `dv/formal/bmx_att_known.list` without failing. `make
 mutants` applies each row of `dv/tests/cases/mutants.tsv` to a copy of the
 design and runs its test (Mutation testing).
 
@@ -226,6 +228,7 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 | Decode, L = 4,096, R = 8, D = 128, BF16 cache | | 98.1% | `make test-att-perf` (`att_decode_bf16_perf`) |
 | L = 64, R = 8, D = 128, E4M3, BF16 out, to irq | ≤ 1,800 cycles | 1,971 cycles (missed) | `make test` (`att_latency`, known-issues list) |
 | Ordering model, three jobs on one page, 864 job shapes | no error, no deadlock, within 5 minutes | 2,478,012 states, no error, liveness holds, in 82 s; finds the deadlock of review case A2 with the last-V rule removed | `make model` |
+| SymbiYosys proofs, 9 tasks (3 unbounded, 6 bounded at 16 to 20 cycles) | every task PASS | 8 of 9 PASS, in 1,330 s of task time with two tasks at a time at a load average of 20 to 35 (`bmx_att_seq` 392 s, the rings 333 and 336 s); `bmx_att_out_reset` fails on output unit registers that are not reset (Known issues) | `make formal` |
 
 ## Known issues
 
@@ -316,9 +319,22 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   for subnormal results, so the job builder keeps V below 2^40 and the V
   scale at 2^-8 or more.
 - The ring buffer commits a written beat within 4 cycles, which the walker's
-  announcement of a block relies on. This rests on the unit's bound checker
-  and its runs, not on a proof.
+  announcement of a block relies on. This is proved only to 20 cycles from
+  reset and with at most four read requests interleaved beat by beat
+  (`bmx_att_kv_k`, `bmx_att_kv_v`), because abc pdr did not converge on it.
+  With more requests interleaved it rests on the unit's bound checker and its
+  runs.
+- The output unit does not reset `word_reg` and `job_bf16_reg`. A reset that
+  lands while a BF16 job has issued the even word of a pair makes the unit
+  issue one accumulator read of no job in the first cycle after reset, whose
+  word then moves down the output pipeline. The proof `bmx_att_out_reset`
+  fails on it and stands in `dv/formal/bmx_att_known.list`.
+- The attention engine's proofs of the output unit and the walker are bounded
+  (20 and 16 cycles), because abc pdr did not converge on them in 15 minutes.
+  The walker's proof covers the ring side of `bmx_att_walk_kv` only, not the
+  memory addresses of the rows, the 4 KB split or the append holds, and must
+  be redone on the split walker.
 - No line, branch or cover point coverage of the attention RTL is collected
-  or reported, it has no formal proofs and no mutants, the softmax and value
-  units have no committed unit testbenches, and its units have not been
-  synthesized or placed.
+  or reported, it has no mutants, the softmax and value units have no
+  committed unit testbenches, and its units have not been synthesized or
+  placed.
