@@ -368,7 +368,8 @@ EXP2(y, x), which returns an integer in [0, 2^16] with 16 fraction bits.
    integer; no entry is a tie).
 4. The result is floor((y' + 2^(n + 3)) / 2^(n + 4)).
 
-EXP2(y, y) is 2^16, which is 1.0.
+EXP2(y, y) is 2^16, which is 1.0, for a finite y, and EXP2(−inf, −inf) is 0,
+so a row that has seen only −inf scores takes no correction.
 
 Softmax
 ~~~~~~~

@@ -363,12 +363,9 @@ att_pv``). On the shared machine each bench took about four minutes to build
 with two compile jobs, and its runs took about 3 s (softmax) and 9 s
 (value) in all.
 
-The specification gives EXP2(y, y) = 2^16 without exception, and the model
-returns it for c = EXP2(m', m) when a row has seen only −inf scores so far
-and sees only −inf again (m = m' = −inf). The softmax unit kills that
-correction (c = 0), as its description states. The bench accepts either
-value there and counts the cases, because l is +0 and the accumulator is +0
-or NaN in that state, and both values of c give the same results.
+The softmax bench counts the blocks in which a row that has seen only −inf
+scores sees only −inf again (m = m' = −inf), where the specification gives
+c = EXP2(−inf, −inf) = 0.
 
 Cover points
 ------------

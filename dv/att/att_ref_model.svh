@@ -140,7 +140,7 @@ class att_ref_model;
     int r;
     longint interpolated;
     build_tables();
-    if (y == x) return 1 << 16;
+    if (y == x) return (y == att_fp32::NEG_INF) ? 0 : 1 << 16;
     d = att_fp32::add(y, x ^ 32'h8000_0000);
     if (att_fp32::is_nan(d) || d[31] && !att_fp32::is_zero(d)) begin
       tb_error($sformatf("model: EXP2(%h, %h) with y below x", y, x));

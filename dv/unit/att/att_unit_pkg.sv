@@ -107,7 +107,7 @@ package att_unit_pkg;
     bit exact[LANES];
     // c of a row whose m and m' are both -inf, where 0 and 1.0 give the same
     // results
-    bit corr_either[LANES];
+    bit corr_both_neg_inf[LANES];
   endclass
 
   // scores of a job in, passes and row statistics out
@@ -186,7 +186,7 @@ package att_unit_pkg;
             r = LANES * pass + lane;
             any = 0;
             item.corr[lane] = 0;
-            item.corr_either[lane] = 0;
+            item.corr_both_neg_inf[lane] = 0;
             for (int t = 0; t < BLOCK; t++) begin
               item.visible[lane][t] = visible[b][r][t];
               item.zero[lane][t] = visible[b][r][t] && score[b][r][t] == att_fp32::NEG_INF;
@@ -238,7 +238,7 @@ package att_unit_pkg;
       end
       c = seen ? att_ref_model::exp2(new_max, m) : 0;
       item.corr[lane] = c;
-      item.corr_either[lane] = seen && m == att_fp32::NEG_INF && new_max == att_fp32::NEG_INF;
+      item.corr_both_neg_inf[lane] = seen && m == att_fp32::NEG_INF && new_max == att_fp32::NEG_INF;
       if (seen && new_max != m) rises++;
       if (seen && c > 0 && c < P_ONE) corr_between++;
       if (seen && c == 0) corr_killed++;

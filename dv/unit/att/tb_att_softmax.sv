@@ -124,7 +124,7 @@ module tb_att_softmax;
   int rises;
   int corr_between;
   int corr_killed;
-  int corr_either;
+  int corr_both_neg_inf;
   int p_underflow;
   int exp2_ties;
   int sc_stalls;
@@ -409,10 +409,7 @@ module tb_att_softmax;
       if (item.exact[lane] && item.active[lane] && !item.first[lane]) begin
         int value;
         value = int'(p_corr[P_W*lane+:P_W]);
-        if (item.corr_either[lane]) begin
-          corr_either++;
-          if (value == 0) continue;
-        end
+        if (item.corr_both_neg_inf[lane]) corr_both_neg_inf++;
         if (value != item.corr[lane])
           fail($sformatf(
                "ctx %0d row %0d c %05h, expected %05h", item.ctx, r, value, item.corr[lane]));
@@ -605,7 +602,7 @@ module tb_att_softmax;
         test_name, seed, stats_checked, passes_checked, items_checked, stats_checked, cycle);
     $display(
         "%s seed %0d: %0d rises, %0d c strictly between 0 and 1, %0d c killed, %0d c after -inf only, %0d p underflows, %0d EXP2 ties, %0d NaN rows, %0d unseen rows, %0d score and %0d p stalls",
-        test_name, seed, rises, corr_between, corr_killed, corr_either, p_underflow, exp2_ties,
+        test_name, seed, rises, corr_between, corr_killed, corr_both_neg_inf, p_underflow, exp2_ties,
         nan_rows, unseen_rows, sc_stalls, p_stalls);
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
