@@ -13,7 +13,8 @@ done
 [ -f "$FLOW_HOME/Makefile" ] || { echo "pnr: no flow in $FLOW_HOME" >&2; exit 1; }
 export TMPDIR=/tmp
 build=${BUILD:-build}
-top_test=${PNR_TOP_TEST:-int8_32 1}
+matrix_test=${PNR_TOP_TEST:-int8_32 1}
+attention_test=${PNR_TOP_TEST:-att_single_bf16_r8 5}
 
 status=0
 for unit in "$@"; do
@@ -75,6 +76,10 @@ for unit in "$@"; do
     }' "$report" || status=1
 
   netlist=$work/results/asap7/$unit/base/6_final.v
+  top_test=$matrix_test
+  case $unit in
+    bmx_att_*) top_test=$attention_test ;;
+  esac
   dv/gate/run_gate.sh "$unit" "$netlist" "$build/gate/$unit.routed" || status=1
   # the array and the row units are laid out at a reduced size, which the
   # full-size top cannot take, so their netlists run in their unit benches

@@ -17,10 +17,16 @@ for file in "$netlist" "$cells/dff.v" "$cells/empty.v" "$root/dv/gate/bmx_gate_m
 done
 grep -q "^module $unit *(" "$netlist" || { echo "top: no module $unit in $netlist" >&2; exit 1; }
 
+# an attention unit runs in the attention engine's top
+list=bmx.f bench=matrix
+case $unit in
+  bmx_att_*) list=bmx_att.f bench=att ;;
+esac
+
 # the unit's own rtl file leaves, every other unit stays rtl; the flops come
 # from the flow's dff.v and the stand-in, because the platform's sequential
 # model is a udp table
-rtl=$(sed -e "s|^rtl/|$root/rtl/|" "$root/rtl/bmx.f" | grep -v -e '^ *$' -e "/$unit\.v\$")
+rtl=$(sed -e "s|^rtl/|$root/rtl/|" "$root/rtl/$list" | grep -v -e '^ *$' -e "/$unit\.v\$")
 combinational=$(ls "$cells"/*RVT*.v | grep -v _SEQ_)
 
 # a checker file that binds into the unit reads its internal nets, which the
@@ -33,5 +39,5 @@ echo "top: checkers left out: $(echo $dropped | xargs -r -n 1 basename | tr '\n'
 echo "$test $seed" >"$build/case.list"
 RTL_FILES="$rtl $netlist $combinational $cells/dff.v $cells/empty.v $root/dv/gate/bmx_gate_flops.v
   $root/dv/gate/bmx_gate_macros.v" \
-  CHECKER_FILES="$checkers" VFLAGS="-Wno-MULTITOP" \
+  CHECKER_FILES="$checkers" VFLAGS="-Wno-MULTITOP" BENCH=$bench \
   "$root/dv/scripts/run_tests.sh" "$build" "$build/case.list" "${JOBS:-2}"
