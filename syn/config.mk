@@ -73,6 +73,12 @@ ifneq ($(filter $(UNIT),bmx_att_pv bmx_att_top),)
 export SYNTH_MEMORY_MAX_BITS = 8192
 endif
 
+# the attention sequencer is small beside its 2,140 ports, which need a
+# longer die edge than 40 % utilization gives
+ifeq ($(UNIT),bmx_att_seq)
+export CORE_UTILIZATION = 25
+endif
+
 # units made mostly of macros need room around them
 ifneq ($(filter $(UNIT),bmx_spad bmx_racc bmx_row_acc bmx_epi bmx_axi),)
 export CORE_UTILIZATION = 30
