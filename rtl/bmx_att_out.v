@@ -31,7 +31,8 @@ module bmx_att_out (
     output wire                       acc_rd_valid,
     output wire [ `BMX_ATT_CTX_W-1:0] acc_rd_ctx,
     output wire [`BMX_ATT_ACC_AW-1:0] acc_rd_addr,
-    input  wire [    `BMX_DATA_W-1:0] acc_rd_data,
+    output wire                       acc_rd_pair,
+    input  wire [  2*`BMX_DATA_W-1:0] acc_rd_data,
 
     // append rows
     input  wire                        rw_valid,
@@ -87,10 +88,11 @@ module bmx_att_out (
   localparam HIGH_W = BEAT_W - 32;
   localparam STRIDE_W = 32 - `BMX_BEAT_OFFSET_W;
   localparam ROW_BEATS_W = `BMX_ATT_ROW_BEATS_W;
-  localparam BEAT_DEPTH = 8;
-  localparam BEAT_PTR_W = 3;
-  localparam HEAD_DEPTH = 8;
-  localparam HEAD_PTR_W = 3;
+  localparam BEAT_DEPTH = 16;
+  localparam BEAT_PTR_W = 4;
+  localparam HEAD_DEPTH = 16;
+  localparam HEAD_PTR_W = 4;
+  localparam CREDIT_W = 6;
   localparam FLIGHT_W = 4;
   localparam SEG_DEPTH = 4;
   localparam SEG_PTR_W = 2;
@@ -113,7 +115,6 @@ module bmx_att_out (
   localparam [STATE_W-1:0] J_DROP = 3'd6;
 
   localparam [WORD_W-1:0] WORD_ZERO = {WORD_W{1'b0}};
-  localparam [WORD_W-1:0] WORD_ONE = {{(WORD_W - 1) {1'b0}}, 1'b1};
 
   // context store, live until the accumulator is read
   reg [CTXS-1:0] ctx_live_reg;
@@ -290,26 +291,24 @@ module bmx_att_out (
   wire burst_open;
   reg [FLIGHT_W-1:0] flight_reg;
 
-  wire [FLIGHT_W:0] beats_owed = {1'b0, flight_reg} + {{FLIGHT_W{1'b0}}, 1'b1};
-  wire credit = ({{(FLIGHT_W - BEAT_PTR_W) {1'b0}}, beat_level} + beats_owed <= BEAT_DEPTH) &&
-      ({{(FLIGHT_W - HEAD_PTR_W) {1'b0}}, head_level} + beats_owed +
-       {{FLIGHT_W{1'b0}}, burst_open} <= HEAD_DEPTH);
+  wire [CREDIT_W-1:0] beats_owed = {{(CREDIT_W - FLIGHT_W) {1'b0}}, flight_reg} + 1'b1;
+  wire [CREDIT_W-1:0] beat_need = {{(CREDIT_W - BEAT_PTR_W - 1) {1'b0}}, beat_level} + beats_owed;
+  wire [CREDIT_W-1:0] head_need = {{(CREDIT_W - HEAD_PTR_W - 1) {1'b0}}, head_level} + beats_owed +
+      {{(CREDIT_W - 1) {1'b0}}, burst_open};
+  wire credit = (beat_need <= BEAT_DEPTH) && (head_need <= HEAD_DEPTH);
 
-  // accumulator reads, word r*32 + w of the job's context
+  // accumulator reads, word r*32 + w of the job's context. A bf16 beat
+  // takes an even and odd word in one read.
   reg [WORD_W-1:0] word_reg;
   reg row_zero_reg;
   reg [W-1:0] row_factor_reg;
 
+  wire [WORD_W-1:0] word_step = job_bf16_reg ? 5'd2 : 5'd1;
   wire word_first = (word_reg == WORD_ZERO);
-  wire word_last = (word_reg == job_last_word_reg);
+  wire word_last = ({word_reg[WORD_W-1:1], word_reg[0] || job_bf16_reg} == job_last_word_reg);
   wire row_last = (row_reg == job_last_row_reg);
-  wire beat_start = !job_bf16_reg || !word_reg[0];
   wire row_ready = fq_valid && (fq_job == job_tag_reg) && addr_ready && seg_room;
-  // the odd word of a bf16 pair follows its even word even into a poisoned
-  // job, so that every beat in flight reaches the write queues
-  wire pair_open = job_bf16_reg && word_reg[0];
-  wire issue = (((state_reg == J_ROWS) && !job_poisoned) || pair_open) &&
-      (!word_first || row_ready) && (!beat_start || credit);
+  wire issue = (state_reg == J_ROWS) && !job_poisoned && (!word_first || row_ready) && credit;
 
   assign fq_pop    = issue && word_first;
   assign addr_step = issue && word_first;
@@ -319,7 +318,7 @@ module bmx_att_out (
       row_reg  <= {ROW_W{1'b0}};
       word_reg <= WORD_ZERO;
     end else if (issue) begin
-      word_reg <= word_last ? WORD_ZERO : (word_reg + 1'b1);
+      word_reg <= word_last ? WORD_ZERO : (word_reg + word_step);
       if (word_last) begin
         row_reg <= row_reg + 1'b1;
       end
@@ -330,16 +329,15 @@ module bmx_att_out (
     end
   end
 
-  // pipeline tags: valid, the word that completes a beat, the first and
-  // last beat of a row
+  // pipeline tags: valid, the first and last beat of a row
   reg [          LAST_AT:1] tag_valid_reg;
-  reg [          LAST_AT:1] tag_commit_reg;
   reg [          LAST_AT:1] tag_first_reg;
   reg [          LAST_AT:1] tag_last_reg;
   reg [          LANE_AT:1] tag_zero_reg;
-  reg [              W-1:0] tag_factor_reg [1:LANE_AT];
+  reg [              W-1:0] tag_factor_reg[1:LANE_AT];
   reg [          CTX_W-1:0] rd_ctx_reg;
   reg [`BMX_ATT_ACC_AW-1:0] rd_addr_reg;
+  reg                       rd_pair_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -351,10 +349,7 @@ module bmx_att_out (
 
   always @(posedge clk) begin : tag_shift
     integer s;
-    tag_commit_reg <= {tag_commit_reg[LAST_AT-1:1], !job_bf16_reg || word_reg[0]};
-    tag_first_reg <= {
-      tag_first_reg[LAST_AT-1:1], word_reg == (job_bf16_reg ? WORD_ONE : WORD_ZERO)
-    };
+    tag_first_reg <= {tag_first_reg[LAST_AT-1:1], word_first};
     tag_last_reg <= {tag_last_reg[LAST_AT-1:1], word_last};
     tag_zero_reg <= {tag_zero_reg[LANE_AT-1:1], word_first ? fq_zero : row_zero_reg};
     tag_factor_reg[1] <= word_first ? fq_factor : row_factor_reg;
@@ -364,6 +359,7 @@ module bmx_att_out (
     if (issue) begin
       rd_ctx_reg  <= job_ctx_reg;
       rd_addr_reg <= {row_reg, word_reg};
+      rd_pair_reg <= job_bf16_reg;
     end
   end
 
@@ -377,11 +373,10 @@ module bmx_att_out (
       .in_zero  (tag_zero_reg[LANE_AT]),
       .in_factor(tag_factor_reg[LANE_AT]),
       .bf16     (job_bf16_reg),
-      .keep_half(tag_valid_reg[LAST_AT] && !tag_commit_reg[LAST_AT]),
       .beat     (o_beat)
   );
 
-  wire o_commit = tag_valid_reg[LAST_AT] && tag_commit_reg[LAST_AT];
+  wire o_commit = tag_valid_reg[LAST_AT];
 
   // statistics beats, (m, l) of four rows each
   reg [STATS_BEAT_W-1:0] stats_beat_reg;
@@ -489,7 +484,7 @@ module bmx_att_out (
   );
 
   // beats in flight towards the write queues
-  wire flight_up = (issue && beat_start) || app_issue;
+  wire flight_up = issue || app_issue;
   wire flight_down = o_commit || app_valid;
 
   always @(posedge clk) begin
@@ -641,6 +636,7 @@ module bmx_att_out (
   assign acc_rd_valid = tag_valid_reg[1];
   assign acc_rd_ctx = rd_ctx_reg;
   assign acc_rd_addr = rd_addr_reg;
+  assign acc_rd_pair = rd_pair_reg;
   assign odone_valid = odone_reg;
   assign odone_job = job_tag_reg;
   assign ctx_free_valid = ctx_free_reg;

@@ -3,34 +3,33 @@
 module bmx_att_out_lanes (
     input wire clk,
 
-    // accumulator word, captured when it arrives
-    input wire                   capture,
-    input wire [`BMX_DATA_W-1:0] in_data,
+    // accumulator words, captured when they arrive: one fp32 word in the
+    // lower half, or the even and odd word of a bf16 beat
+    input wire                     capture,
+    input wire [2*`BMX_DATA_W-1:0] in_data,
 
-    // row factor of the captured word, and whether its row is unseen
+    // row factor of the captured words, and whether their row is unseen
     input wire                  in_zero,
     input wire [`BMX_ACC_W-1:0] in_factor,
 
-    // products four cycles after the capture: an even bf16 word is kept for
-    // the next one, which completes the beat
+    // the beat, four cycles after the capture
     input  wire                   bf16,
-    input  wire                   keep_half,
     output wire [`BMX_DATA_W-1:0] beat
 );
 
   localparam W = `BMX_ACC_W;
   localparam HALF_W = W / 2;
   localparam DATA_W = `BMX_DATA_W;
-  localparam LANES = `BMX_ATT_ACC_LANES;
+  localparam LANES = 2 * `BMX_ATT_ACC_LANES;
   localparam FIELD_W = `BMX_FP32_EXP_W;
   localparam FRAC_W = `BMX_FP32_FRAC_W;
   localparam [FIELD_W-1:0] EXP_ONES = {FIELD_W{1'b1}};
 
   // an unseen row is blanked, so that no word an earlier job left behind
   // reaches the output
-  reg  [  DATA_W-1:0] data_reg;
-  wire [  DATA_W-1:0] products;
-  wire [DATA_W/2-1:0] products_bf16;
+  reg  [2*DATA_W-1:0] data_reg;
+  wire [2*DATA_W-1:0] products;
+  wire [  DATA_W-1:0] products_bf16;
 
   always @(posedge clk) begin
     if (capture) begin
@@ -57,15 +56,6 @@ module bmx_att_out_lanes (
     end
   endgenerate
 
-  // beats: eight fp32 values, or the bf16 values of an even and an odd word
-  reg [DATA_W/2-1:0] half_reg;
-
-  always @(posedge clk) begin
-    if (keep_half) begin
-      half_reg <= products_bf16;
-    end
-  end
-
-  assign beat = bf16 ? {products_bf16, half_reg} : products;
+  assign beat = bf16 ? products_bf16 : products[DATA_W-1:0];
 
 endmodule

@@ -54,7 +54,8 @@ module bmx_att_pv (
     input  wire                       acc_rd_valid,
     input  wire [ `BMX_ATT_CTX_W-1:0] acc_rd_ctx,
     input  wire [`BMX_ATT_ACC_AW-1:0] acc_rd_addr,
-    output wire [    `BMX_DATA_W-1:0] acc_rd_data,
+    input  wire                       acc_rd_pair,
+    output wire [  2*`BMX_DATA_W-1:0] acc_rd_data,
 
     output wire pv_idle
 );
@@ -407,6 +408,7 @@ module bmx_att_pv (
       .acc_rd_valid(acc_rd_valid),
       .acc_rd_ctx  (acc_rd_ctx),
       .acc_rd_addr (acc_rd_addr),
+      .acc_rd_pair (acc_rd_pair),
       .acc_rd_data (acc_rd_data),
       .done_valid  (done_valid),
       .done_ctx    (done_ctx),

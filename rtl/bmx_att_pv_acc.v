@@ -20,11 +20,13 @@ module bmx_att_pv_acc (
     input wire [                             `BMX_ATT_LANES-1:0] win_active,
     input wire                                                   win_final,
 
-    // output unit reads of the other context
+    // output unit reads of the other context, one word or an even and odd
+    // pair, the odd word in the upper half
     input  wire                       acc_rd_valid,
     input  wire [ `BMX_ATT_CTX_W-1:0] acc_rd_ctx,
     input  wire [`BMX_ATT_ACC_AW-1:0] acc_rd_addr,
-    output wire [    `BMX_DATA_W-1:0] acc_rd_data,
+    input  wire                       acc_rd_pair,
+    output wire [  2*`BMX_DATA_W-1:0] acc_rd_data,
 
     // last word of a job written
     output wire                      done_valid,
@@ -184,7 +186,7 @@ module bmx_att_pv_acc (
       wire pv_write = ram_write && (write_ctx == MACRO_CTX[CTX_W-1:0]) &&
           (write_addr[0] == MACRO_HALF[0]);
       wire out_read = acc_rd_valid && (acc_rd_ctx == MACRO_CTX[CTX_W-1:0]) &&
-          (acc_rd_addr[0] == MACRO_HALF[0]);
+          (acc_rd_pair || (acc_rd_addr[0] == MACRO_HALF[0]));
       wire [MACRO_AW-1:0] addr = pv_write ? write_addr[AW-1:1] :
           (pv_read ? win_addr[AW-1:1] : acc_rd_addr[AW-1:1]);
 
@@ -331,6 +333,7 @@ module bmx_att_pv_acc (
   reg              out_read_reg;
   reg [       1:0] out_macro_reg;
   reg [DATA_W-1:0] out_data_reg;
+  reg [DATA_W-1:0] out_odd_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -344,10 +347,11 @@ module bmx_att_pv_acc (
     out_macro_reg <= {acc_rd_ctx, acc_rd_addr[0]};
     if (out_read_reg) begin
       out_data_reg <= ram_rdata[out_macro_reg];
+      out_odd_reg  <= ram_rdata[{out_macro_reg[1], 1'b1}];
     end
   end
 
-  assign acc_rd_data = out_data_reg;
+  assign acc_rd_data = {out_odd_reg, out_data_reg};
   assign done_valid = add_valid && add_tag[TAG_FINAL];
   assign done_ctx = write_ctx;
   assign busy = win_run_reg || hold_load || (|stage_valid_reg) || op_valid_reg || (|conv_busy) ||

@@ -241,7 +241,8 @@ module bmx_att_top (
   wire                                       acc_rd_valid;
   wire [                 `BMX_ATT_CTX_W-1:0] acc_rd_ctx;
   wire [                `BMX_ATT_ACC_AW-1:0] acc_rd_addr;
-  wire [                    `BMX_DATA_W-1:0] acc_rd_data;
+  wire                                       acc_rd_pair;
+  wire [                  2*`BMX_DATA_W-1:0] acc_rd_data;
 
   // append
   wire                                       apd_valid;
@@ -655,6 +656,7 @@ module bmx_att_top (
       .acc_rd_valid (acc_rd_valid),
       .acc_rd_ctx   (acc_rd_ctx),
       .acc_rd_addr  (acc_rd_addr),
+      .acc_rd_pair  (acc_rd_pair),
       .acc_rd_data  (acc_rd_data),
       .pv_idle      (pv_idle)
   );
@@ -682,6 +684,7 @@ module bmx_att_top (
       .acc_rd_valid     (acc_rd_valid),
       .acc_rd_ctx       (acc_rd_ctx),
       .acc_rd_addr      (acc_rd_addr),
+      .acc_rd_pair      (acc_rd_pair),
       .acc_rd_data      (acc_rd_data),
       .rw_valid         (rw_valid),
       .rw_dest          (rw_dest),

@@ -26,6 +26,7 @@ module bmx_att_out_checker (
     input logic                       acc_rd_valid,
     input logic [ `BMX_ATT_CTX_W-1:0] acc_rd_ctx,
     input logic [`BMX_ATT_ACC_AW-1:0] acc_rd_addr,
+    input logic                       acc_rd_pair,
 
     input logic                        wq_valid,
     input logic                        wq_ready,
@@ -55,6 +56,7 @@ module bmx_att_out_checker (
     input logic [`BMX_ATT_CTX_W-1:0] job_ctx,
     input logic [`BMX_ATT_ROW_W-1:0] job_last_row,
     input logic [               4:0] job_last_word,
+    input logic                      job_bf16,
     input logic [ `BMX_ATT_CTXS-1:0] ctx_live,
     input logic                      issue,
     input logic                      fq_pop,
@@ -71,8 +73,8 @@ module bmx_att_out_checker (
     input logic                      head_push,
     input logic [               3:0] head_push_len,
     input logic                      burst_open,
-    input logic [               3:0] beat_level,
-    input logic [               3:0] head_level,
+    input logic [               4:0] beat_level,
+    input logic [               4:0] head_level,
     input logic [               4:0] kind_level,
     input logic                      kind_valid,
     input logic                      seg_push,
@@ -86,8 +88,8 @@ module bmx_att_out_checker (
   localparam logic [2:0] J_IDLE = 3'd0;
   localparam logic [2:0] J_ROWS = 3'd2;
   localparam logic [2:0] J_FINISH = 3'd5;
-  localparam int BEAT_DEPTH = 8;
-  localparam int HEAD_DEPTH = 8;
+  localparam int BEAT_DEPTH = 16;
+  localparam int HEAD_DEPTH = 16;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -216,19 +218,23 @@ module bmx_att_out_checker (
   a_idle_claimed :
   assert property (out_idle |-> (claimed == committed) && (sent == committed));
 
-  // accumulator reads walk the job's context word by word, row by row
+  // accumulator reads walk the job's context word by word, or pair by pair
+  // for bf16, row by row
   logic [`BMX_ATT_ACC_AW-1:0] next_read;
+  logic [`BMX_ATT_ACC_AW-1:0] read_end;
+  assign read_end = acc_rd_addr | {8'd0, acc_rd_pair};
   always @(posedge clk) begin
     if (!rst_n || flush || (state == J_IDLE)) begin
       next_read <= '0;
     end else if (acc_rd_valid) begin
-      next_read <= (acc_rd_addr[4:0] == job_last_word) ? {acc_rd_addr[8:5] + 4'd1, 5'd0} :
-          acc_rd_addr + 9'd1;
+      next_read <= (read_end[4:0] == job_last_word) ? {acc_rd_addr[8:5] + 4'd1, 5'd0} :
+          read_end + 9'd1;
     end
   end
   a_read_order :
   assert property (acc_rd_valid |-> (acc_rd_addr == next_read) && (acc_rd_ctx == job_ctx) &&
-                   (acc_rd_addr[8:5] <= job_last_row) && (acc_rd_addr[4:0] <= job_last_word));
+                   (acc_rd_pair == job_bf16) && (acc_rd_addr[8:5] <= job_last_row) &&
+                   (read_end[4:0] <= job_last_word));
   a_read_live :
   assert property (acc_rd_valid |-> ctx_live[acc_rd_ctx]);
   a_issue_rows :
@@ -238,7 +244,7 @@ module bmx_att_out_checker (
   // live context, nothing in flight when idle
   a_odone_written :
   assert property (odone_valid |-> (odone_job == job_tag) && $past(
-      (beat_level == 4'd0) && (head_level == 4'd0) && !burst_open && (flight == 4'd0)
+      (beat_level == 5'd0) && (head_level == 5'd0) && !burst_open && (flight == 4'd0)
   ));
   a_odone_state :
   assert property (odone_valid |-> $past(state == J_FINISH));
@@ -314,6 +320,7 @@ bind bmx_att_out bmx_att_out_checker u_checker (
     .acc_rd_valid     (acc_rd_valid),
     .acc_rd_ctx       (acc_rd_ctx),
     .acc_rd_addr      (acc_rd_addr),
+    .acc_rd_pair      (acc_rd_pair),
     .wq_valid         (wq_valid),
     .wq_ready         (wq_ready),
     .wq_addr          (wq_addr),
@@ -339,6 +346,7 @@ bind bmx_att_out bmx_att_out_checker u_checker (
     .job_ctx          (job_ctx_reg),
     .job_last_row     (job_last_row_reg),
     .job_last_word    (job_last_word_reg),
+    .job_bf16         (job_bf16_reg),
     .ctx_live         (ctx_live_reg),
     .issue            (issue),
     .fq_pop           (fq_pop),
