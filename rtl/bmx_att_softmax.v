@@ -71,18 +71,16 @@ module bmx_att_softmax (
   localparam STATE_W = CTX_W + ROW_W;
   localparam [ACC_W-1:0] FP32_NEG_INF = `BMX_ATT_FP32_NEG_INF;
 
-  // exp2 lanes, each taking two rows of a pass: the correction factor and
-  // then the 16 probabilities of each row. Lane k starts k cycles after lane
-  // 0, so no two lanes finish a row in the same cycle.
-  localparam EXP2_LANES = 4;
-  localparam LANE_ROWS = LANES / EXP2_LANES;
+  // one exp2 lane per row of a pass: the correction factor and then the 16
+  // probabilities. Lane k starts k cycles after lane 0, so no two lanes
+  // finish a row in the same cycle.
+  localparam EXP2_LANES = LANES;
   localparam ITEMS = BLOCK + 1;
   localparam ITEM_W = 5;
-  localparam LANE_ITEMS = ITEMS * LANE_ROWS;
   localparam COUNT_W = 6;
-  localparam [COUNT_W-1:0] ISSUE_LAST = LANE_ITEMS + EXP2_LANES - 2;
+  localparam [COUNT_W-1:0] ISSUE_LAST = ITEMS + EXP2_LANES - 2;
   localparam [ITEM_W-1:0] ITEM_LAST = ITEMS - 1;
-  localparam EXP2_TAG_W = 1 + ITEM_W;
+  localparam EXP2_TAG_W = ITEM_W;
 
   // tag of the sum pipeline: final, write, context and row
   localparam SUM_TAG_W = 2 + STATE_W;
@@ -393,15 +391,13 @@ module bmx_att_softmax (
   generate
     for (unit = 0; unit < EXP2_LANES; unit = unit + 1) begin : g_exp2
       localparam [COUNT_W-1:0] LANE_START = unit;
-      localparam integer LANE_ROW = unit * LANE_ROWS;
-      localparam [ITEM_W-1:0] SECOND_ITEM = ITEMS;
+      localparam [LANE_W-1:0] LANE_ROW = unit;
 
       // the count wraps past the end before a lane starts
       wire [COUNT_W-1:0] local_count = count_reg - LANE_START;
-      wire on = issuing_reg && (local_count < LANE_ITEMS);
-      wire second = (local_count >= ITEMS);
-      wire [ITEM_W-1:0] item = local_count[ITEM_W-1:0] - (second ? SECOND_ITEM : {ITEM_W{1'b0}});
-      wire [LANE_W-1:0] lane_row = LANE_ROW[LANE_W-1:0] + {{(LANE_W - 1) {1'b0}}, second};
+      wire on = issuing_reg && (local_count < ITEMS);
+      wire [ITEM_W-1:0] item = local_count[ITEM_W-1:0];
+      wire [LANE_W-1:0] lane_row = LANE_ROW;
       wire [BLOCK_W-1:0] position = item[BLOCK_W-1:0] - 1'b1;
       wire [ENTRY_W-1:0] entry = {position, lane_row};
       wire corr = (item == {ITEM_W{1'b0}});
@@ -415,7 +411,7 @@ module bmx_att_softmax (
       end
 
       always @(posedge clk) begin
-        x_tag_reg[unit]  <= {second, item};
+        x_tag_reg[unit]  <= item;
         x_kill_reg[unit] <= corr ? b_kill_reg[lane_row] : !b_use_reg[entry];
         x_high_reg[unit] <= b_m_new_reg[lane_row];
         x_low_reg[unit]  <= corr ? b_m_old_reg[lane_row] : b_score_reg[entry];
@@ -451,10 +447,9 @@ module bmx_att_softmax (
   reg [LANES-1:0] o_act_reg;
   reg [LANES-1:0] o_first_reg;
 
-  wire [EXP2_LANES-1:0] e_second;
   wire [EXP2_LANES-1:0] e_corr;
   wire [EXP2_LANES-1:0] e_row_done;
-  wire o_complete = e_row_done[EXP2_LANES-1] && e_second[EXP2_LANES-1];
+  wire o_complete = e_row_done[EXP2_LANES-1];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -491,13 +486,12 @@ module bmx_att_softmax (
 
   generate
     for (unit = 0; unit < EXP2_LANES; unit = unit + 1) begin : g_collect
-      localparam integer LANE_ROW = unit * LANE_ROWS;
-      wire [ ITEM_W-1:0] item = e_tag[unit][ITEM_W-1:0];
+      localparam [LANE_W-1:0] LANE_ROW = unit;
+      wire [ ITEM_W-1:0] item = e_tag[unit];
       wire [BLOCK_W-1:0] position = item[BLOCK_W-1:0] - 1'b1;
-      assign e_second[unit] = e_tag[unit][ITEM_W];
+      wire [ LANE_W-1:0] lane_row = LANE_ROW;
       assign e_corr[unit] = e_valid[unit] && (item == {ITEM_W{1'b0}});
       assign e_row_done[unit] = e_valid[unit] && (item == ITEM_LAST);
-      wire [LANE_W-1:0] lane_row = LANE_ROW[LANE_W-1:0] + {{(LANE_W - 1) {1'b0}}, e_second[unit]};
 
       always @(posedge clk) begin
         if (e_corr[unit]) begin
@@ -532,10 +526,10 @@ module bmx_att_softmax (
     lreq_corr_next  = {P_W{1'b0}};
     lreq_psum_next  = {PSUM_W{1'b0}};
     for (index = 0; index < EXP2_LANES; index = index + 1) begin
-      lane_row = index[LANE_W-1:0] * LANE_ROWS[LANE_W-1:0] + {{(LANE_W - 1) {1'b0}}, e_second[index]};
+      lane_row = index[LANE_W-1:0];
       if (e_row_done[index]) begin
         lreq_tag_next = {
-          o_last_reg && (index == EXP2_LANES - 1) && e_second[index],
+          o_last_reg && (index == EXP2_LANES - 1),
           o_act_reg[lane_row],
           o_ctx_reg,
           o_pass_reg,

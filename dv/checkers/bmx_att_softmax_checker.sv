@@ -58,9 +58,9 @@ module bmx_att_softmax_checker (
     input logic [               6:0] sum_tag,
     input logic                      st_push,
     input logic                      st_push_ready,
-    input logic [               3:0] e_valid,
-    input logic [               3:0] e_kill,
-    input logic [               3:0] e_negative
+    input logic [               7:0] e_valid,
+    input logic [               7:0] e_kill,
+    input logic [               7:0] e_negative
 );
 
   localparam LANES = `BMX_ATT_LANES;
@@ -120,7 +120,7 @@ module bmx_att_softmax_checker (
   assert property (p_valid |-> out_state == OUT_FULL);
 
   // exp2 arguments: y >= x for every item that is not killed
-  for (genvar k = 0; k < 4; k++) begin : g_exp2
+  for (genvar k = 0; k < 8; k++) begin : g_exp2
     a_difference_sign :
     assert property (e_valid[k] && !e_kill[k] |-> !e_negative[k]);
   end
@@ -243,18 +243,30 @@ bind bmx_att_softmax bmx_att_softmax_checker u_checker (
     .st_push(st_push),
     .st_push_ready(st_push_ready),
     .e_valid({
+      g_exp2[7].u_exp2.diff_valid,
+      g_exp2[6].u_exp2.diff_valid,
+      g_exp2[5].u_exp2.diff_valid,
+      g_exp2[4].u_exp2.diff_valid,
       g_exp2[3].u_exp2.diff_valid,
       g_exp2[2].u_exp2.diff_valid,
       g_exp2[1].u_exp2.diff_valid,
       g_exp2[0].u_exp2.diff_valid
     }),
     .e_kill({
-      g_exp2[3].u_exp2.diff_tag[6],
-      g_exp2[2].u_exp2.diff_tag[6],
-      g_exp2[1].u_exp2.diff_tag[6],
-      g_exp2[0].u_exp2.diff_tag[6]
+      g_exp2[7].u_exp2.diff_tag[5],
+      g_exp2[6].u_exp2.diff_tag[5],
+      g_exp2[5].u_exp2.diff_tag[5],
+      g_exp2[4].u_exp2.diff_tag[5],
+      g_exp2[3].u_exp2.diff_tag[5],
+      g_exp2[2].u_exp2.diff_tag[5],
+      g_exp2[1].u_exp2.diff_tag[5],
+      g_exp2[0].u_exp2.diff_tag[5]
     }),
     .e_negative({
+      g_exp2[7].u_exp2.diff[31] && (g_exp2[7].u_exp2.diff[30:0] != 31'd0),
+      g_exp2[6].u_exp2.diff[31] && (g_exp2[6].u_exp2.diff[30:0] != 31'd0),
+      g_exp2[5].u_exp2.diff[31] && (g_exp2[5].u_exp2.diff[30:0] != 31'd0),
+      g_exp2[4].u_exp2.diff[31] && (g_exp2[4].u_exp2.diff[30:0] != 31'd0),
       g_exp2[3].u_exp2.diff[31] && (g_exp2[3].u_exp2.diff[30:0] != 31'd0),
       g_exp2[2].u_exp2.diff[31] && (g_exp2[2].u_exp2.diff[30:0] != 31'd0),
       g_exp2[1].u_exp2.diff[31] && (g_exp2[1].u_exp2.diff[30:0] != 31'd0),
