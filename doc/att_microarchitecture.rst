@@ -27,7 +27,7 @@ the accumulator and writes O, the statistics and the appended rows.
        | walk_*   ctx_*, poison, flush, write_open                        |
    +---v---------+ kblk +-----------+ sc +---------+ p +------------+     |
    | bmx_att_walk+----->| bmx_att_qk+--->| softmax +-->| bmx_att_pv |     | odone,
-   | table, Q,   | vblk | Q, 8 lanes|    | 4 exp2  |   | MAC, acc   |     | werr,
+   | table, Q,   | vblk | Q, 8 lanes|    | 8 exp2  |   | MAC, acc   |     | werr,
    | K, V, append+------------------------------------>|            |     | ctx_free
    +---+---------+      +-----^-----+    +----+----+   +--^-------+-+     |
        | rq_*           krd_* |               | st_*      | vrd_* |       |
@@ -99,7 +99,7 @@ Both arithmetic units need ceil(R/8)·D cycles per block and the read port D·e
 cycles (16 rows of K and 16 of V of D·e/32 beats each), so the engine is bound
 by the port for FP8 caches up to 8 rows and for BF16 up to 16 rows. The scores
 of block b + 1 and the values of block b run at the same time, and the
-softmax issue of a pass takes 37 cycles, below the 64 cycles of the shortest
+softmax issue of a pass takes 24 cycles, below the 64 cycles of the shortest
 pass.
 
 Memories
@@ -132,7 +132,7 @@ Memories
      - 32 beats
      - ``bmx_ram_1r1w`` of 32 × 256, two rows of up to 16 beats
    * - Write queues (out)
-     - 8, 8, 16
+     - 16, 16, 16
      - Beats (288 bits), headers and burst kinds in ``bmx_fifo``, ahead of
        the AXI master's 32-beat write buffer
 
@@ -296,9 +296,11 @@ Score, softmax, value and output units
      - pv to out
      - The context's accumulator holds the job's final values
    * - ``acc_rd_valid``, ``acc_rd_ctx``, ``acc_rd_addr[8:0]``,
-       ``acc_rd_data[255:0]``
+       ``acc_rd_pair``, ``acc_rd_data[511:0]``
      - out and pv
-     - Accumulator reads, data two cycles after the request
+     - Accumulator reads, data two cycles after the request. The word at
+       the address is in bits 255:0. With ``acc_rd_pair`` (BF16 output) the
+       address is even and the odd word follows in bits 511:256.
    * - ``apd_valid``, ``apd_ready``, ``apd_addr[47:0]``
      - walk to out
      - Cache address of the next appended row, in the order of the source
@@ -603,25 +605,25 @@ Each context keeps, for rows 0 to 15, m (−inf), l (+0), seen, nan and
 ninf_only, cleared when ``ctx_valid`` names it. A score counts as infinite or
 NaN by its class or its bits, and the block maximum is taken over visible
 finite scores in a total order with −0 below +0. The job end is taken from a
-pass's first position. When a pass moves on, each lane with a visible
-position forms m' = max(m, bmax) and updates seen, nan and ninf_only, and its
+pass's first position. When a pass moves on, each lane with a visible position
+forms m' = max(m, bmax) and updates seen, nan and ninf_only, and its
 correction is killed (c = 0) unless the row was seen before with a finite m.
 
-Four exp2 lanes take two rows each, computing EXP2(m', m) and then EXP2(m', s)
-of the 16 positions, 17 items per row. Lane k starts k cycles after lane 0,
-so a pass is issued in 37 cycles and no two lanes finish a row in the same
-cycle. An item whose score is not visible and finite, or a killed correction,
-is computed and forced to 0. Stages 1 to 7 form d = RNE32(m' − x) in
+Eight exp2 lanes take one row each, computing EXP2(m', m) and then EXP2(m', s)
+of the 16 positions, 17 items per row. Lane k starts k cycles after lane 0, so
+a pass is issued in 24 cycles and no two lanes finish a row in the same cycle.
+An item whose score is not visible and finite, or a killed correction, is
+computed and forced to 0. Stages 1 to 7 form d = RNE32(m' − x) in
 ``bmx_racc_fp_add``, stage 8 shifts d into δ with a zero flag for d ≥ 20,
 stages 9 and 10 read E[i] and the slope and multiply, and stages 11 and 12
-shift and round, so a result lands 13 cycles after issue. An issue starts
-only when the output buffer is empty or taken in that cycle, because the
-lanes cannot stop. At a row's last item its lane sends (l, c, psum) to one
-shared sum pipeline, which writes l' = RNE32(RNE32(l · c/2^16) + psum/2^16)
-13 cycles later, or psum/2^16 for a row not seen before. Two updates of one
-row are at least 37 cycles apart, so a request always reads the previous
-update, as the checker asserts. ``p_valid`` rises when lane 3's last item has
-landed, about 53 cycles after the pass's last score.
+shift and round, so a result lands 13 cycles after issue. An issue starts only
+when the output buffer is empty or taken in that cycle, because the lanes
+cannot stop. At a row's last item its lane sends (l, c, psum) to one shared
+sum pipeline, which writes l' = RNE32(RNE32(l · c/2^16) + psum/2^16) 13 cycles
+later, or psum/2^16 for a row not seen before. Two updates of one row are at
+least 24 cycles apart, so a request always reads the previous update, as the
+checker asserts. ``p_valid`` rises when lane 7's last item has landed, 42
+cycles after the pass's last score.
 
 Finished jobs enter a two-entry FIFO of contexts in job order. Its head is
 offered on ``st_*``, driven from the live row state, with ``st_nan`` the OR of
@@ -732,15 +734,18 @@ are formed (partial).
    * - ``J_DROP``
      - the job is poisoned and nothing of it is in flight
 
-In ``J_ROWS`` the unit reads word r·32 + w for w from 0 to D/8 − 1 and r
-from 0 to R − 1, one per cycle while credit allows. A row's first word also
+In ``J_ROWS`` the unit reads one beat per cycle while credit allows, for r
+from 0 to R − 1. With FP32 output a beat is word r·32 + w, for w from 0 to
+D/8 − 1. With BF16 output it is the pair of words r·32 + w and r·32 + w + 1
+for even w, read from both macros of the context in one access
+(``acc_rd_pair``). A row's first beat also
 needs the row's factor entry with the job's tag, the row address and room in
 the 4-entry segment queue. The request leaves a register a cycle after the
 issue decision, the data is captured in cycle 3, blanked or scaled in cycle 4,
-and the products are packed and committed to the write stage in cycle 8. With
-BF16 output each product is rounded to nearest even (0x7FC0 for NaN), and the
-even word of a pair waits for the odd one, so output runs at half a beat per
-cycle. Row addresses add the head stride per row and the token stride every G
+and the products are packed and committed to the write stage in cycle 8.
+Sixteen FP32 multipliers serve a BF16 pair and the lower eight an FP32 word.
+With BF16 output each product is rounded to nearest even (0x7FC0 for NaN).
+Row addresses add the head stride per row and the token stride every G
 rows, 32 bits at a time with the carry into the upper 11 beat-address bits a
 cycle later. In ``J_STATS``, once all O beats are committed, ceil(R/4) beats
 carry (m, l) of four rows each, (−inf, +0) for an unseen row and two NaNs for
@@ -749,11 +754,13 @@ a NaN row, with strobes for rows below R only.
 The write stage takes one committed beat per cycle from O rows, statistics or
 appended rows and closes the open burst on the segment's last beat, the
 sixteenth beat or the last beat before a 4 KB boundary. A header enters the
-8-entry header queue in the cycle its last beat enters the 8-entry beat
+16-entry header queue in the cycle its last beat enters the 16-entry beat
 queue. Flow control is by credit, because the stream cannot stall once a read
-is issued. A word that starts a beat is issued only if the beat queue level
-plus the beats in flight plus one is at most 8, and the header queue level
-plus the beats in flight plus the open burst plus one is at most 8. The kind
+is issued. A beat is issued only if the beat queue level plus the beats in
+flight plus one is at most 16, and the header queue level plus the beats in
+flight plus the open burst plus one is at most 16. The read and multiply
+pipeline holds up to 8 beats, so queues of 16 let the stream run at one beat
+per cycle. The kind
 of each header accepted without ``wq_drop`` enters a 16-entry queue, which
 covers the 8 headers the master buffers and its 8 outstanding bursts. Each
 ``wdone_valid`` pops a kind, and an error pulses ``werr_valid`` a cycle later.
@@ -815,8 +822,7 @@ units drop queued work of the tag and run a started pass to its end, because
 exp2 lanes and issued ring requests cannot be recalled, and a poisoned job's
 accumulator writes go to its own context, which is never read. The output unit
 commits no beat of a poisoned tag, sends the committed beats of an open burst
-under a drop header, issues no read except the odd word of an open BF16 pair,
-and sends no ``odone``, ``ctx_free`` or ``append_done`` for the job. A queued
+under a drop header, issues no further read, and sends no ``odone``, ``ctx_free`` or ``append_done`` for the job. A queued
 header of a poisoned job carries ``wq_drop`` from the cycle after the poison
 bit rises, so a header accepted in the cycle the bit rises is written.
 
@@ -826,52 +832,104 @@ Latency budget
 The latency target (Attention engine interface, Targets) is one job of
 L = 64, R = 8, D = 128, E4M3 and BF16 output with 200-cycle reads and 50-cycle
 write responses, timed from the RING_TAIL write (cycle 0) to ``irq``, taken
-here with pages of 16 positions. The table is an estimate from the latencies
-each unit states and from the matrix engine's measured host and AXI timing. It
-has not been measured on the joined design.
+here with pages of 16 positions. The estimate was made before the units were
+joined, from the latencies each unit states and from the matrix engine's
+measured host and AXI timing. The measured cycles come from ``att_latency``
+(``make test``, seed 45) with the unit ports traced, once on the design that
+took 1,971 cycles and once on the design as it stands.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Ends at
-     - Cycles
-   * - Descriptor fetch of 4 beats, until its read completes
+   * - Event
+     - Estimate
+     - Measured at 1,971
+     - Measured now
+   * - Descriptor read complete
      - 212
      - 212
-   * - Check, hand-over, walker take and setup, table read on AR
-     - 230
-     - 18
-   * - Table entry back, page pipeline, first K read on AR
-     - 449
-     - 219
-   * - First K beat, then the stream to the last beat of K3 (384 of 512 beats)
-       and its announcement
+     - 212
+   * - Job taken by the walker
+     -
+     - 217
+     - 217
+   * - Block table entry back
+     -
+     - 433
+     - 433
+   * - First K beat
+     - 449 (first K read on AR)
+     - 653
+     - 653
+   * - First K block announced (``kblk``)
+     -
+     - 956
+     - 956
+   * - Last K beat, last V beat
+     -
+     - 1,141, 1,164
+     - 1,141, 1,164
+   * - Last K block announced
      - 1,041
-     - 592
-   * - Scores of the last block (128 requests and 25 cycles)
+     - 1,214
+     - 1,214
+   * - Last score (``sc_*``)
      - 1,196
-     - 155
-   * - Softmax of the last pass
+     - 1,495
+     - 1,495
+   * - Last softmax output (``p_*``)
      - 1,250
-     - 54
-   * - Values of the last pass, last accumulator word, ``accdone``
+     - 1,549
+     - 1,537
+   * - Last value read (``vrd_*``)
+     -
+     - 1,678
+     - 1,666
+   * - ``accdone``
      - 1,417
-     - 167
-   * - O rows, 128 words into 64 BF16 beats, last beat committed
+     - 1,715
+     - 1,703
+   * - First O beat on W
+     -
+     - 1,745
+     - 1,725
+   * - Last O beat committed (``wd_*``)
      - 1,555
-     - 138
-   * - Last burst on AW and W, its write response
+     - 1,853
+     - 1,777
+   * - Last O beat on W
+     -
+     - 1,860
+     - 1,790
+   * - Last write response
      - 1,616
-     - 61
-   * - Three settle cycles, done, completion record and its response,
-       interrupt
+     - 1,911
+     - 1,841
+   * - Completion record on AW
+     -
+     - 1,918
+     - 1,848
+   * - ``irq``
      - 1,677
-     - 61
+     - 1,971
+     - 1,901
 
-The estimate is about 1,680 cycles against the target's 1,800. The path runs
-through the last K block, not the last V block. K3 arrives 128 beats ahead of
-V3, but its scores, its softmax pass and its value pass follow one another, so
-the last value pass starts about 80 cycles after V3 is announced. The Q rows
-return long before the first K beat, and the V stream ends near cycle 1,160,
-so neither is on the path.
+The estimate missed the front of the job. The walker issues the 32 K and V
+reads of 16 beats between cycles 449 and 486, and the read port then carries
+one beat per cycle from 653 to 1,164. Because the responses of the reads are
+interleaved over their IDs, the first K block completes only at cycle 950 and
+is announced at 956, 303 cycles after its first beat. From then on the score
+unit runs without a gap (requests from 959 to 1,470, 128 cycles a block), so
+the last K block waits 129 cycles for it, and the value unit follows one pass
+behind, also without a gap (1,155 to 1,666).
+
+From the last score the back end took 476 cycles and now takes 406. Two
+changes made the difference. The output unit reads both words of a BF16 beat
+in one access and has 16-entry write queues, so O leaves at one beat per
+cycle (58 cycles). The softmax unit has one exp2 lane per row, which issues a
+pass in 24 cycles instead of 37 (12 cycles). What is left after the last
+score is the softmax pass (42 cycles), the last value pass, which reads one
+V position per cycle (129), its last accumulator window (37), the read-out of
+64 beats and its pipeline (87 to the last O beat on W), and the write
+response, the completion and the record's response (111), which none of the
+back-end units control. The target is therefore not met, by 101 cycles.

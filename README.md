@@ -224,7 +224,7 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 | The same with a BF16 cache and R = 16 (G = 8, T = 2, causal) | ≥ 85% | 96.5% | `make test-att-perf` (`att_decode_bf16_r16_perf`) |
 | 32 jobs of L = 512 for different sequences, R = 8, D = 128, E4M3, 10% random ready deassertion on every channel | ≥ 80% | 88.1% | `make test-att-perf` (`att_batch_perf`) |
 | Decode, L = 4,096, R = 8, D = 128, BF16 cache | | 98.1% | `make test-att-perf` (`att_decode_bf16_perf`) |
-| L = 64, R = 8, D = 128, E4M3, BF16 out, to irq | ≤ 1,800 cycles | 1,971 cycles (missed) | `make test` (`att_latency`, known-issues list) |
+| L = 64, R = 8, D = 128, E4M3, BF16 out, to irq | ≤ 1,800 cycles | 1,901 cycles (missed) | `make test` (`att_latency`, known-issues list) |
 | Ordering model, three jobs on one page, 864 job shapes | no error, no deadlock, within 5 minutes | 2,478,012 states, no error, liveness holds, in 82 s; finds the deadlock of review case A2 with the last-V rule removed | `make model` |
 
 ## Known issues
@@ -293,11 +293,13 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 
 ### Attention engine
 
-- The L = 64 job takes 1,971 cycles to the interrupt against the
+- The L = 64 job takes 1,901 cycles to the interrupt against the
   specification's 1,800 (`att_latency`, in the known-issues list). The
-  output unit takes 139 of them from the last accumulator update to its
-  last beat, and the value unit's last pass about 150 after the last
-  statistics. No latency work has been done yet.
+  score unit starts 303 cycles after the first K beat, because the K and V
+  reads return interleaved and the first block completes late, and from
+  then on the score and value units run without a gap. The back end takes
+  406 cycles from the last score to the interrupt (Attention engine
+  microarchitecture, Latency budget).
 - `att_random_append` fails on the walker checker's assertion that no K or
   V read is issued while another job's append is open. It fires when a later
   job's append opens while an earlier job's last read still waits for the
