@@ -590,13 +590,17 @@ values) gives an infinity.
 Softmax unit
 ------------
 
-``bmx_att_softmax`` uses no descriptor field. A pass moves through three
-buffers of flip-flops, so the next pass is collected while the current one is
-computed and the previous one waits for the value unit. The collection buffer
-takes one position per ``sc_*`` transfer (``sc_ready`` while it holds fewer
-than 16), with score, visibility and −inf flags, and per lane the block
-maximum and the active, finite and NaN flags. The pass buffer takes a full
-collection when free and holds it, with m', the old m and the first and
+``bmx_att_softmax`` keeps the job tag of each context and the statistics FIFO
+and connects four stages: the collection buffer (``bmx_att_softmax_collect``),
+the row state (``bmx_att_softmax_rows``), the pass buffer with the exp2 lanes
+(``bmx_att_softmax_issue``) and the output buffer with the sum pipeline
+(``bmx_att_softmax_gather``). The unit uses no descriptor field. A pass moves
+through three buffers of flip-flops, so the next pass is collected while the
+current one is computed and the previous one waits for the value unit. The
+collection buffer takes one position per ``sc_*`` transfer (``sc_ready`` while
+it holds fewer than 16), with score, visibility and −inf flags, and per lane
+the block maximum and the active, finite and NaN flags. The pass buffer takes
+a full collection when free and holds it, with m', the old m and the first and
 correction-kill flags of each lane, until its last exp2 issue. The output
 buffer collects 8 × 16 probabilities and 8 corrections and is freed by the
 ``p_*`` transfer.
@@ -631,6 +635,19 @@ nan and ninf_only. The m and l of a NaN or unseen row are replaced by the
 output unit. The state stays valid because the context is cleared only when
 accepted again, after ``ctx_free_valid``, which the output unit sends after
 ``st_ready``.
+
+The split into the four stage modules has not been proved equivalent to the
+unsplit unit. Both were flattened in Yosys with their memories mapped to
+flip-flops, the wires of the split design were renamed to drop their instance
+prefix, and the two were compared with ``equiv_make`` (leaving unmatched the
+buses ``x_m_old``, ``x_m_new``, ``e_tag`` and ``e_value``, which are arrays in
+one design and packed in the other), ``equiv_simple`` and ``equiv_induct``.
+``equiv_simple`` proved 36,737 of the 38,273 ``$equiv`` cells. The 1,536
+left are the words of ``m_reg`` and of the pass buffer's copies of m and m',
+most likely because the memory passes grouped the words of ``m_reg``
+differently in the two designs. ``equiv_induct`` on them was stopped without
+a result, so the proof is undecided and the split rests on the attention
+regression in simulation.
 
 Value unit
 ----------

@@ -46,7 +46,11 @@ rtl/bmx_att_qk_score.v
 rtl/bmx_att_rcp_table.v
 rtl/bmx_att_seq.v
 rtl/bmx_att_softmax.v
+rtl/bmx_att_softmax_collect.v
 rtl/bmx_att_softmax_exp2.v
+rtl/bmx_att_softmax_gather.v
+rtl/bmx_att_softmax_issue.v
+rtl/bmx_att_softmax_rows.v
 rtl/bmx_att_softmax_sum.v
 rtl/bmx_att_top.v
 rtl/bmx_att_walk.v
