@@ -300,6 +300,11 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   then on the score and value units run without a gap. The back end takes
   406 cycles from the last score to the interrupt (Attention engine
   microarchitecture, Latency budget).
+- The split of the softmax unit into four stage modules has no complete
+  equivalence proof against the unsplit unit. Yosys proved 36,737 of 38,273
+  `$equiv` cells, and the induction over the rest (the words of the row
+  maximum and its copies) was stopped without a result (Attention engine
+  microarchitecture, Softmax unit).
 - `att_random_append` fails on the walker checker's assertion that no K or
   V read is issued while another job's append is open. It fires when a later
   job's append opens while an earlier job's last read still waits for the
