@@ -228,7 +228,7 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 | 32 jobs of L = 512 for different sequences, R = 8, D = 128, E4M3, 10% random ready deassertion on every channel | ≥ 80% | 88.1% | `make test-att-perf` (`att_batch_perf`) |
 | Decode, L = 4,096, R = 8, D = 128, BF16 cache | | 98.1% | `make test-att-perf` (`att_decode_bf16_perf`) |
 | Decode, L = 4,096, R = 8, D = 64, E4M3, P = 16, vLLM layout with eight heads in each token slot (2-beat rows), review case A6 | | 93.4% | `make test-att-perf` (`att_vllm_d64_perf`) |
-| L = 64, R = 8, D = 128, E4M3, BF16 out, to irq | ≤ 1,800 cycles | 1,971 cycles (missed) | `make test` (`att_latency`, known-issues list) |
+| L = 64, R = 8, D = 128, E4M3, BF16 out, to irq | ≤ 1,800 cycles | 1,901 cycles (missed) | `make test` (`att_latency`, known-issues list) |
 | Ordering model, three jobs on one page, 864 job shapes | no error, no deadlock, within 5 minutes | 2,478,012 states, no error, liveness holds, in 82 s; finds the deadlock of review case A2 with the last-V rule removed | `make model` |
 | SymbiYosys proofs, 9 tasks (3 unbounded, 6 bounded at 16 to 20 cycles) | every task PASS | 8 of 9 PASS, in 1,330 s of task time with two tasks at a time at a load average of 20 to 35 (`bmx_att_seq` 392 s, the rings 333 and 336 s); `bmx_att_out_reset` fails on output unit registers that are not reset (Known issues) | `make formal` |
 
@@ -298,11 +298,18 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 
 ### Attention engine
 
-- The L = 64 job takes 1,971 cycles to the interrupt against the
+- The L = 64 job takes 1,901 cycles to the interrupt against the
   specification's 1,800 (`att_latency`, in the known-issues list). The
-  output unit takes 139 of them from the last accumulator update to its
-  last beat, and the value unit's last pass about 150 after the last
-  statistics. No latency work has been done yet.
+  score unit starts 303 cycles after the first K beat, because the K and V
+  reads return interleaved and the first block completes late, and from
+  then on the score and value units run without a gap. The back end takes
+  406 cycles from the last score to the interrupt (Attention engine
+  microarchitecture, Latency budget).
+- The split of the softmax unit into four stage modules has no complete
+  equivalence proof against the unsplit unit. Yosys proved 36,737 of 38,273
+  `$equiv` cells, and the induction over the rest (the words of the row
+  maximum and its copies) was stopped without a result (Attention engine
+  microarchitecture, Softmax unit).
 - AXI error responses are tested at the top level with SLVERR and DECERR
   on one access of each read source and each write (codes 0x10 to 0x1A and
   the fatal 0xFF, `att_error_*` and `att_rollback_*`), the page check past
