@@ -20,7 +20,7 @@ module bmx_att_out_formal (
     input wire [`BMX_ATT_ROWS*`BMX_ACC_W-1:0] st_l,
     input wire [           `BMX_ATT_ROWS-1:0] st_seen,
     input wire [           `BMX_ATT_ROWS-1:0] st_nan,
-    input wire [             `BMX_DATA_W-1:0] acc_rd_data,
+    input wire [           2*`BMX_DATA_W-1:0] acc_rd_data,
 
     input wire                        rw_valid,
     input wire [     `BMX_DEST_W-1:0] rw_dest,
@@ -91,6 +91,7 @@ module bmx_att_out_formal (
       .acc_rd_valid     (acc_rd_valid),
       .acc_rd_ctx       (acc_rd_ctx),
       .acc_rd_addr      (acc_rd_addr),
+      .acc_rd_pair      (),
       .acc_rd_data      (acc_rd_data),
       .rw_valid         (rw_valid),
       .rw_dest          (rw_dest),

@@ -52,7 +52,8 @@ module tb_att_pv;
   logic acc_rd_valid;
   logic [`BMX_ATT_CTX_W-1:0] acc_rd_ctx;
   logic [`BMX_ATT_ACC_AW-1:0] acc_rd_addr;
-  logic [`BMX_DATA_W-1:0] acc_rd_data;
+  logic acc_rd_pair;
+  logic [2*`BMX_DATA_W-1:0] acc_rd_data;
   logic pv_idle;
 
   bmx_att_pv dut (
@@ -95,6 +96,7 @@ module tb_att_pv;
       .acc_rd_valid (acc_rd_valid),
       .acc_rd_ctx   (acc_rd_ctx),
       .acc_rd_addr  (acc_rd_addr),
+      .acc_rd_pair  (acc_rd_pair),
       .acc_rd_data  (acc_rd_data),
       .pv_idle      (pv_idle)
   );
@@ -119,6 +121,7 @@ module tb_att_pv;
     pv_job job;
     int row;
     int word;
+    bit pair;
   } acc_read_t;
 
   string test_name;
@@ -422,7 +425,7 @@ module tb_att_pv;
   endfunction
 
   function automatic void check_word(acc_read_t read);
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < (read.pair ? 16 : 8); i++) begin
       bit [31:0] value;
       bit [31:0] expected;
       value = acc_rd_data[32*i+:32];
@@ -462,6 +465,9 @@ module tb_att_pv;
         read.job  = job;
         read.row  = r;
         read.word = w;
+        // an even word may be read with the odd word after it, as a bf16 beat is
+        read.pair = (w % 2 == 0) && chance(50);
+        if (read.pair) w++;
         read_queue.push_back(read);
         words_left[job.ctx]++;
       end
@@ -593,10 +599,12 @@ module tb_att_pv;
       acc_rd_valid = 1'b1;
       acc_rd_ctx = read.job.ctx;
       acc_rd_addr = 9'(ROW_WORDS * read.row + read.word);
+      acc_rd_pair = read.pair;
       read_pending.push_back(read);
     end else begin
       acc_rd_ctx  = 1'($urandom);
       acc_rd_addr = 9'($urandom);
+      acc_rd_pair = 1'($urandom);
     end
     accdone_ready = chance(done_ready_pct);
 
@@ -684,6 +692,7 @@ module tb_att_pv;
     p_valid = 1'b0;
     accdone_ready = 1'b0;
     acc_rd_valid = 1'b0;
+    acc_rd_pair = 1'b0;
     rst_n = 1'b0;
     repeat (4) step();
     rst_n = 1'b1;
