@@ -8,17 +8,24 @@ import shutil
 import subprocess
 import sys
 
-from mutant_run import ROOT, TABLE, apply_fault, read_table
+from mutant_run import ROOT, TABLES, apply_fault, read_table
 
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test"]
 SEED = 20261220
+
+# matrix strata are class and whether the unit has a testbench of its own;
+# the attention engine has none, so its strata are the class alone
 QUOTA = {("control", True): 10, ("control", False): 5, ("datapath", True): 10, ("datapath", False): 5}
+ATT_QUOTA = {("control", False): 15, ("datapath", False): 15}
 BENCH_UNITS = ("axi", "racc", "array")
 TOPS = {"host": "bmx_host", "seq": "bmx_seq", "agen": "bmx_agen", "axi": "bmx_axi", "spad": "bmx_spad",
         "array": "bmx_array", "racc": "bmx_racc", "epi": "bmx_epi"}
 TESTS = {"host": "ring_wrap", "seq": "int8_96x160x320", "agen": "int8_odd_strides", "spad": "int8_random",
          "epi": "int8_edges", "axi": "dv/unit/axi/run.sh random", "racc": "dv/unit/racc/run.sh random",
          "array": "dv/unit/array/run.sh 4x4"}
+ATT_TESTS = {"host": "att_registers", "seq": "att_queue", "walk": "att_pages", "kv": "att_single_bf16_r8",
+             "qk": "att_single_bf16_r8", "softmax": "att_single_bf16_r8", "pv": "att_single_bf16_r8",
+             "out": "att_single_bf16_r8", "common": "att_single_bf16_r8"}
 
 CONTROL = set("""state valid ready count cnt ptr owner own owned busy done full empty last credit credits pending
 halt halted abort err error tail head fire issue start grant req ack stall flush flushing phase idle outstanding
@@ -112,17 +119,26 @@ def faults(code, start, condition):
 
 
 def unit_of(name):
-    stem = name[4:-2]
-    return {"mac": "array", "row": "racc"}.get(stem.split("_")[0], stem.split("_")[0])
+    parts = name[4:-2].split("_")
+    if parts[0] == "att":
+        return parts[1] if parts[1] in ATT_TESTS else "common"
+    return {"mac": "array", "row": "racc"}.get(parts[0], parts[0])
 
 
-def candidates():
-    """(file, line, class, old text, faults) for every eligible line of the unit files."""
-    with open(os.path.join(ROOT, "rtl", "bmx.f")) as handle:
+def unit_files(bench):
+    """The files a bench draws from: its own units, less tops, wrappers and generated tables."""
+    with open(os.path.join(ROOT, "rtl", "bmx_att.f" if bench == "att" else "bmx.f")) as handle:
         files = sorted(os.path.basename(line.split()[0]) for line in handle if line.startswith("rtl/bmx_"))
-    for name in files:
-        if name in ("bmx_top.v", "bmx_kp_table.v", "bmx_fifo.v") or name.startswith("bmx_ram_"):
-            continue
+    if bench == "att":
+        return [name for name in files if name.startswith("bmx_att_")
+                and name not in ("bmx_att_exp2_table.v", "bmx_att_rcp_table.v")]
+    return [name for name in files if name not in ("bmx_top.v", "bmx_kp_table.v", "bmx_fifo.v")
+            and not name.startswith("bmx_ram_")]
+
+
+def candidates(bench):
+    """(file, line, class, old text, faults) for every eligible line of the unit files."""
+    for name in unit_files(bench):
         with open(os.path.join(ROOT, "rtl", name)) as handle:
             for number, text in enumerate(handle, 1):
                 code = text.split("//")[0].strip()
@@ -141,14 +157,15 @@ def candidates():
                     yield name, number, kind, text.strip(), found
 
 
-def elaborates(name, row):
+def elaborates(name, row, bench):
     scratch = os.path.join(ROOT, "build", "mutants", "draw")
     shutil.rmtree(scratch, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), scratch)
     apply_fault(os.path.join(scratch, name), row)
     unit = row["unit"]
+    top = "bmx_att_top" if bench == "att" else TOPS[unit]
     command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-I" + ROOT + "/rtl/include",
-               "--top-module", TOPS[unit]] + (["-GROWS=4", "-GCOLS=4"] if unit == "array" else [])
+               "--top-module", top] + (["-GROWS=4", "-GCOLS=4"] if unit == "array" and bench != "att" else [])
     command += sorted(os.path.join(scratch, item) for item in os.listdir(scratch) if item.endswith(".v"))
     return subprocess.run(command, capture_output=True).returncode == 0
 
@@ -164,26 +181,35 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--more", type=int, default=0, help="rows to add to an existing table")
     parser.add_argument("--seed", type=int, default=SEED)
+    parser.add_argument("--bench", choices=sorted(TABLES), default="matrix", help="engine whose table is drawn")
     args = parser.parse_args()
-    rows = read_table() if os.path.exists(TABLE) else []
+    table = TABLES[args.bench]
+    rows = read_table(table) if os.path.exists(table) else []
     if rows and not args.more:
         sys.exit("the table exists, and later draws only add rows (--more N)")
+    shares = ATT_QUOTA if args.bench == "att" else QUOTA
+    tests = ATT_TESTS if args.bench == "att" else TESTS
+
+    def stratum(kind, unit):
+        return kind, args.bench != "att" and unit in BENCH_UNITS
+
     # a stratum short of its share after a removal is refilled first, and the
     # rest is split evenly
-    quota = dict(QUOTA)
+    quota = dict(shares)
     if args.more:
-        taken = {key: sum((row["class"], row["unit"] in BENCH_UNITS) == key for row in rows) for key in QUOTA}
-        quota = {key: max(taken[key], QUOTA[key]) for key in QUOTA}
-        left = args.more - sum(quota[key] - taken[key] for key in QUOTA)
-        for index, key in enumerate(sorted(QUOTA)):
-            quota[key] += max(left, 0) // 4 + (index < max(left, 0) % 4)
+        taken = {key: sum(stratum(row["class"], row["unit"]) == key for row in rows) for key in shares}
+        quota = {key: max(taken[key], shares[key]) for key in shares}
+        left = max(args.more - sum(quota[key] - taken[key] for key in shares), 0)
+        for index, key in enumerate(sorted(shares)):
+            quota[key] += left // len(shares) + (index < left % len(shares))
 
-    pool = {"%s:%d" % (name, number): (kind, old, dict(found)) for name, number, kind, old, found in candidates()}
+    pool = {"%s:%d" % (name, number): (kind, old, dict(found))
+            for name, number, kind, old, found in candidates(args.bench)}
     used = {"%s:%s" % (row["file"], row["line"]) for row in rows} | {row["old"] for row in rows}
-    for key in sorted(QUOTA, key=lambda item: (item[0], not item[1])):
-        have = sum((row["class"], row["unit"] in BENCH_UNITS) == key for row in rows)
+    for key in sorted(shares, key=lambda item: (item[0], not item[1])):
+        have = sum(stratum(row["class"], row["unit"]) == key for row in rows)
         pairs = sorted("%s:%s" % (place, operator) for place, (kind, _, found) in pool.items()
-                       if (kind, unit_of(place.split(":")[0]) in BENCH_UNITS) == key for operator in found)
+                       if stratum(kind, unit_of(place.split(":")[0])) == key for operator in found)
         for pair in shuffled(pairs, args.seed):
             name, number, operator = pair.split(":")
             kind, old, found = pool[name + ":" + number]
@@ -191,8 +217,8 @@ def main():
                 continue
             row = {"id": str(max([int(row["id"]) for row in rows] + [0]) + 1), "file": name, "line": number,
                    "unit": unit_of(name), "class": kind, "operator": operator, "old": old, "new": found[operator]}
-            row["test"] = TESTS[row["unit"]]
-            if not elaborates(name, row):
+            row["test"] = tests[row["unit"]]
+            if not elaborates(name, row, args.bench):
                 print("skipped %s (%s does not elaborate)" % (pair, operator))
                 continue
             rows.append(row)
@@ -200,14 +226,14 @@ def main():
             have += 1
     shutil.rmtree(os.path.join(ROOT, "build", "mutants", "draw"), ignore_errors=True)
     header = []
-    if os.path.exists(TABLE):
-        with open(TABLE) as handle:
+    if os.path.exists(table):
+        with open(table) as handle:
             header = [line for line in handle if line.startswith("#")]
-    with open(TABLE, "w") as handle:
+    with open(table, "w") as handle:
         handle.writelines(header)
         handle.write("\t".join(COLUMNS) + "\n")
         handle.writelines("\t".join(row[column] for column in COLUMNS) + "\n" for row in rows)
-    print("%d rows in %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
+    print("%d rows in %s" % (len(rows), os.path.relpath(table, ROOT)))
 
 
 if __name__ == "__main__":
