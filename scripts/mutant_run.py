@@ -11,14 +11,15 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-TABLE = os.path.join(ROOT, "dv", "tests", "cases", "mutants.tsv")
-LISTS = ["regress.list", "long.list"]
+TABLES = {"matrix": os.path.join(ROOT, "dv", "tests", "cases", "mutants.tsv"),
+          "att": os.path.join(ROOT, "dv", "tests", "cases", "att_mutants.tsv")}
+LISTS = {"matrix": ["regress.list", "long.list"], "att": ["att_regress.list", "att_long.list"]}
 BENCHES = {"axi": ["bmx_axi_tb"], "racc": ["tb_racc"], "array": ["tb_bmx_mac_cell", "tb_bmx_array"]}
 
 
-def read_table():
+def read_table(path=TABLES["matrix"]):
     rows = []
-    with open(TABLE) as handle:
+    with open(path) as handle:
         for line in handle:
             fields = line.rstrip("\n").split("\t")
             if line.startswith("#") or fields[0] in ("id", ""):
@@ -50,9 +51,9 @@ def apply_fault(path, row):
     return "" if index == int(row["line"]) - 1 else "at line %d" % (index + 1)
 
 
-def seeds():
+def seeds(bench):
     found = {}
-    for name in LISTS:
+    for name in LISTS[bench]:
         with open(os.path.join(ROOT, "dv", "tests", "cases", name)) as handle:
             for line in handle:
                 fields = line.split()
@@ -85,7 +86,14 @@ def command(scratch, row, jobs):
         if unit == "array":
             return line, ["obj/%s/%s" % (test, BENCHES[unit][test != "cell"]) for test in words[1:]]
         return line, ["obj/" + BENCHES[unit][0]]
-    known = seeds()
+    known = seeds(row["bench"])
+    if row["bench"] == "att":
+        # the attention tests set their own cycle limits and wait at most
+        # 2,000,000 cycles for a completion, which ends a hung mutant
+        with open(os.path.join(scratch, "cases.list"), "w") as handle:
+            handle.writelines("%s %s\n" % (name, known[name]) for name in words)
+        line = "BENCH=att TEST_TIMEOUT=3000 dv/scripts/run_tests.sh tb cases.list %d" % jobs
+        return line, ["tb/obj/Vtb_att_top"]
     with open(os.path.join(scratch, "cases.list"), "w") as handle:
         handle.writelines("%s %s +MAX_CYCLES=%d +IDLE_CYCLES=%d\n" % (name, known[name], MAX_CYCLES, IDLE_CYCLES)
                           for name in words)
@@ -94,9 +102,15 @@ def command(scratch, row, jobs):
 
 
 def run_row(row, args):
+    start = time.time()
+    outcome, note = mutate_and_run(row, args)
+    return outcome, note, time.time() - start
+
+
+def mutate_and_run(row, args):
     if row["test"] == "waived":
         return "waived", "reason on the mutants page"
-    scratch = os.path.join(args.build, row["id"])
+    scratch = os.path.join(args.build, *(["att"] if row["bench"] == "att" else []), row["id"])
     shutil.rmtree(scratch, ignore_errors=True)
     os.makedirs(scratch)
     for folder in ("rtl", "dv"):
@@ -136,23 +150,34 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per top-level mutant")
     parser.add_argument("--timeout", type=int, default=3600, help="limit per mutant, seconds")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
-    parser.add_argument("ids", nargs="*")
+    parser.add_argument("--bench", choices=["all"] + sorted(TABLES), default="all", help="table to run")
+    parser.add_argument("ids", nargs="*", help="rows of the table to run, by id")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
-    rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
+    rows = []
+    for bench in ["matrix", "att"]:
+        if args.bench in ("all", bench):
+            rows += [dict(row, bench=bench) for row in read_table(TABLES[bench]) if not args.ids or row["id"] in args.ids]
 
-    # top-level rows first, because their builds are the longest
-    rows.sort(key=lambda row: (row["test"].split()[0].startswith(("dv/unit/", "eqy", "waived")), int(row["id"])))
+    # rows named on the command line run in that order; otherwise attention
+    # rows go first, then the other top-level rows, because their builds are
+    # the longest
+    if args.ids:
+        rows.sort(key=lambda row: args.ids.index(row["id"]))
+    else:
+        rows.sort(key=lambda row: (row["bench"] != "att",
+                                   row["test"].split()[0].startswith(("dv/unit/", "eqy", "waived")), int(row["id"])))
     start = time.time()
     good = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_row, row, args): (row, time.time()) for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row, _ = futures[future]
-            outcome, note = future.result()
+            outcome, note, seconds = future.result()
             good += outcome in ("killed", "equivalent", "waived")
-            print("%-3s %-5s %-24s %-10s %s %s" % (row["id"], row["unit"], row["file"] + ":" + row["line"], outcome,
-                                                   row["test"], note), flush=True)
+            print("%-6s %-3s %-7s %-28s %-10s %5d s  %s %s" % (row["bench"], row["id"], row["unit"],
+                                                               row["file"] + ":" + row["line"], outcome, seconds,
+                                                               row["test"], note), flush=True)
     print("wall time %d s" % (time.time() - start))
     print("%d passed, %d failed" % (good, len(rows) - good))
     return 0 if good == len(rows) else 1
