@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line, branch and cover point figures of rtl/ from the coverage data of every run."""
+"""Line, branch and cover point figures of rtl/ from the coverage data of every run, per engine."""
 
 import argparse
 import collections
@@ -11,15 +11,32 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 WAIVERS = os.path.join(ROOT, "dv", "coverage_waivers.tsv")
 BAR = 90.0
-UNITS = ["host", "seq", "agen", "axi", "spad", "array", "racc", "epi", "common"]
+UNITS = {"matrix": ["host", "seq", "agen", "axi", "spad", "array", "racc", "epi", "common"],
+         "att": ["host", "seq", "walk", "kv", "qk", "softmax", "pv", "out", "common"]}
+TITLES = {"matrix": "matrix engine", "att": "attention engine"}
 
 
 def unit_of(name):
-    stem = os.path.basename(name)[4:-2]
-    first = stem.split("_")[0]
-    if first in ("top", "fifo", "ram", "kp"):
+    parts = os.path.basename(name)[4:-2].split("_")
+    if parts[0] == "att":
+        return parts[1] if parts[1] in UNITS["att"] else "common"
+    if parts[0] in ("top", "fifo", "ram", "kp"):
         return "common"
-    return {"mac": "array", "row": "racc"}.get(first, first)
+    return {"mac": "array", "row": "racc"}.get(parts[0], parts[0])
+
+
+def counted(engine, source):
+    """Whether a source file's lines and branches count for the engine."""
+    if not source.startswith("rtl/"):
+        return False
+    return source.startswith("rtl/bmx_att_") == (engine == "att")
+
+
+def cover_source(engine, source):
+    """Whether a cover statement or covergroup in this file is one of the engine's points."""
+    if engine == "att":
+        return source.startswith(("dv/att/", "dv/checkers/bmx_att_"))
+    return True
 
 
 def relative(path):
@@ -62,29 +79,38 @@ def waivers():
     return rules
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("folders", nargs="+", help="folders searched for coverage.dat files")
-    parser.add_argument("--missed", action="store_true", help="list every point not reached")
-    args = parser.parse_args()
-    files = [os.path.join(folder, name) for top in args.folders for folder, _, names in os.walk(top)
-             for name in names if name.endswith(".dat") and name.startswith("coverage")]
+def data_files(folders):
+    """Coverage files of every run, less top-level runs that failed (a log without a passed file)."""
+    files = []
+    failed = 0
+    for top in folders:
+        for folder, _, names in os.walk(top):
+            found = [os.path.join(folder, name) for name in names if name.endswith(".dat") and name.startswith("coverage")]
+            if found and "log" in names and "passed" not in names:
+                failed += 1
+                continue
+            files += found
     if not files:
-        sys.exit("no coverage data under %s" % " ".join(args.folders))
+        sys.exit("no coverage data under %s" % " ".join(folders))
+    if failed:
+        print("left out the coverage of %d failed runs under %s" % (failed, " ".join(folders)))
+    return files
+
+
+def report(engine, files, rules, sources, missed):
+    """Prints one engine's figures and returns whether it meets the bar."""
     counts = points(files)
-    rules = waivers()
-    sources = {}
     figures = collections.defaultdict(lambda: [0, 0, 0, 0])
     waived = collections.Counter()
-    missed = []
     covers = {}
     lines = collections.defaultdict(int)
     for (source, line, column, kind, name, span), count in sorted(counts.items()):
         if kind in ("user", "covergroup"):
-            label = "%s:%d %s" % (source, line, name if kind == "covergroup" else "")
-            covers[label.strip()] = covers.get(label.strip(), 0) + count
+            if cover_source(engine, source):
+                label = "%s:%d %s" % (source, line, name if kind == "covergroup" else "")
+                covers[label.strip()] = covers.get(label.strip(), 0) + count
             continue
-        if not source.startswith("rtl/"):
+        if not counted(engine, source):
             continue
         if source not in sources:
             with open(os.path.join(ROOT, source)) as handle:
@@ -104,44 +130,73 @@ def main():
             figure[2] += 1
             figure[3] += count > 0
             if not count:
-                missed.append("%s:%d branch %s: %s" % (source, line, name, text.strip()))
+                missed.append("%s %s:%d branch %s: %s" % (engine, source, line, name, text.strip()))
     for (source, number), count in sorted(lines.items()):
         figure = figures[unit_of(source)]
         figure[0] += 1
         figure[1] += count > 0
         if not count:
-            missed.append("%s:%d line: %s" % (source, number, sources[source][number - 1].strip()))
+            missed.append("%s %s:%d line: %s" % (engine, source, number, sources[source][number - 1].strip()))
 
     def percent(hit, total):
         return 100.0 * hit / total if total else 100.0
 
-    failed = False
+    good = True
+    print("%s, %d coverage files" % (TITLES[engine], len(files)))
     print("%-8s %16s %8s %16s %8s" % ("unit", "lines", "", "branches", ""))
     overall = [0, 0, 0, 0]
-    for unit in UNITS + ["total"]:
+    for unit in UNITS[engine] + ["total"]:
         figure = overall if unit == "total" else figures.get(unit)
         if not figure:
             print("%-8s no coverage data" % unit)
-            failed = True
+            good = False
             continue
         if unit != "total":
             overall = [a + b for a, b in zip(overall, figure)]
-        lines, branches = percent(figure[1], figure[0]), percent(figure[3], figure[2])
-        short = " (below %d%%)" % BAR if min(lines, branches) < BAR else ""
-        failed |= bool(short)
-        print("%-8s %7d / %-6d %7.1f%% %7d / %-6d %7.1f%%%s" % (unit, figure[1], figure[0], lines, figure[3],
-                                                             figure[2], branches, short))
+        line_share, branch_share = percent(figure[1], figure[0]), percent(figure[3], figure[2])
+        short = " (below %d%%)" % BAR if min(line_share, branch_share) < BAR else ""
+        good &= not short
+        print("%-8s %7d / %-6d %7.1f%% %7d / %-6d %7.1f%%%s" % (unit, figure[1], figure[0], line_share, figure[3],
+                                                             figure[2], branch_share, short))
     for reason, number in sorted(waived.items()):
         print("waived %d points: %s" % (number, reason))
     hit = sum(1 for count in covers.values() if count)
     print("cover points: %d of %d hit" % (hit, len(covers)))
+    if not covers:
+        print("    no cover points in the coverage data")
+        good = False
     for label, count in sorted(covers.items()):
         if not count:
             print("    not hit: %s" % label)
-            failed = True
+            good = False
+    print("%s coverage %s\n" % (TITLES[engine], "met" if good else "short"))
+    return good
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("folders", nargs="+", help="folders searched for the matrix engine's coverage.dat files")
+    parser.add_argument("--att", action="append", default=[], help="folder of the attention engine's runs")
+    parser.add_argument("--att-advisory", action="store_true",
+                        help="report the attention engine's figures without failing on them")
+    parser.add_argument("--missed", help="file that lists every line and branch not reached")
+    args = parser.parse_args()
+    rules = waivers()
+    sources = {}
+    missed = []
+    failed = not report("matrix", data_files(args.folders), rules, sources, missed)
+    if not args.att:
+        print("attention engine: no coverage folder given")
+        failed = True
+    else:
+        good = report("att", data_files(args.att), rules, sources, missed)
+        if args.att_advisory:
+            print("the attention engine's figures are advisory (ATT_COVERAGE_STRICT=0) and do not fail the target")
+        failed |= not good and not args.att_advisory
     if args.missed:
-        print("\n".join("missed " + item for item in missed))
-    print("%d coverage files" % len(files))
+        with open(args.missed, "w") as handle:
+            handle.writelines(item + "\n" for item in missed)
+        print("%d lines and branches not reached, listed in %s" % (len(missed), args.missed))
     print("coverage %s" % ("FAILED" if failed else "PASSED"))
     return 1 if failed else 0
 
