@@ -141,6 +141,9 @@ def mutate_and_run(row, args):
         return ("equivalent" if status == 0 and built else "error"), note
     if not built:
         return "error", "build failed"
+    with open(os.path.join(scratch, "run.log")) as log:
+        if "time-out after" in log.read():
+            return "error", "test time-out"
     return ("killed" if status else "survived"), note
 
 

@@ -78,7 +78,7 @@ fi
 # after the seed are plusargs, with paths under dv/ taken from the repository
 # root
 run_one() {
-  local name=$1 seed=$2 run="$build/$1.$2" start status=FAIL report plusargs
+  local name=$1 seed=$2 run="$build/$1.$2" start status=FAIL report plusargs code
   shift 2
   plusargs=$(echo "$*" | sed "s|=dv/|=$root/dv/|g")
   if [ -n "${MISSING:-}" ] && [ -f "$run/passed" ] && [ -f "$run/coverage.dat" ]; then
@@ -88,16 +88,21 @@ run_one() {
   rm -rf "$run"
   mkdir -p "$run/dump"
   start=$(date +%s)
-  if timeout "${TEST_TIMEOUT:-3600}" "$build/obj/V$top" +TEST="$name" +SEED="$seed" \
+  timeout "${TEST_TIMEOUT:-3600}" "$build/obj/V$top" +TEST="$name" +SEED="$seed" \
     +DUMP="$run/dump" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     +verilator+coverage+file+"$run/coverage.dat" +CASES="$root/dv/tests/cases" $plusargs \
-    >"$run/log" 2>&1 &&
-    grep -q '^TEST PASSED' "$run/log" &&
+    >"$run/log" 2>&1
+  code=$?
+  if [ "$code" -eq 0 ] && grep -q '^TEST PASSED' "$run/log" &&
     python3 "$root/dv/scripts/$check" "$run/dump" >>"$run/log" 2>&1; then
     status=PASS
     touch "$run/passed"
   fi
   report="$status $name $seed ($(($(date +%s) - start)) s) $(grep -h -e '^LATENCY' -e '^UTILIZATION' "$run/log" | tr '\n' ' ')"
+  # a wall-clock time-out is not a test result, so it is named apart
+  if [ "$code" -eq 124 ]; then
+    report+="time-out after ${TEST_TIMEOUT:-3600} s"
+  fi
   if [ "$status" = FAIL ] && grep -q -e 'ERROR' -e 'TEST FAILED' -e '%Error' -e 'MISMATCH' "$run/log"; then
     report+=$'\n'$(grep -m 5 -e 'ERROR' -e 'TEST FAILED' -e '%Error' -e 'MISMATCH' "$run/log" | sed 's/^/    /')
   fi
