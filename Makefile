@@ -35,11 +35,17 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang $(INC) -f rtl/bmx.f --top bmx_top; script syn/elab.ys"
 	yosys -q -l $(BUILD)/elab/att_yosys.log -p "read_slang $(INC) -f rtl/bmx_att.f --top bmx_att_top; script syn/elab.ys"
 
-# the matrix and attention regressions run side by side
-test: test-unit
-	@$(MAKE) --no-print-directory test-top & matrix=$$!; \
-	$(MAKE) --no-print-directory test-att & attention=$$!; \
-	status=0; wait $$matrix || status=1; wait $$attention || status=1; exit $$status
+# the unit testbenches and the two regressions run side by side; the
+# attention lists take about 300 s of simulation in all, so one of the
+# TEST_JOBS slots finishes them before the matrix regression on the others
+ATT_TEST_JOBS ?= 1
+MATRIX_TEST_JOBS ?= $(shell echo $$(( $(TEST_JOBS) > 1 ? $(TEST_JOBS) - $(ATT_TEST_JOBS) : 1 )))
+
+test:
+	@$(MAKE) --no-print-directory test-unit & unit=$$!; \
+	$(MAKE) --no-print-directory test-top TEST_JOBS=$(MATRIX_TEST_JOBS) & matrix=$$!; \
+	$(MAKE) --no-print-directory test-att TEST_JOBS=$(ATT_TEST_JOBS) & attention=$$!; \
+	status=0; wait $$unit || status=1; wait $$matrix || status=1; wait $$attention || status=1; exit $$status
 
 # every testbench is built with coverage counters, so make coverage reads
 # what make test left and reruns only what is missing
@@ -47,10 +53,11 @@ test-unit:
 	COVERAGE=1 dv/scripts/run_unit.sh $(BUILD)/unit $(JOBS)
 
 # the known-issues list runs first and never fails the target; the
-# regression and the long tests must all pass; TEST_JOBS tests run at once
+# regression and the long tests must all pass; TEST_JOBS tests run at once,
+# the long ones first so that none of them starts last
 test-top:
 	COVERAGE=1 KNOWN=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/known.list $(JOBS)
-	COVERAGE=1 REUSE=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/tb <(cat dv/tests/cases/regress.list dv/tests/cases/long.list) $(JOBS)
+	COVERAGE=1 REUSE=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/tb <(cat dv/tests/cases/long.list dv/tests/cases/regress.list) $(JOBS)
 
 test-perf:
 	REUSE=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/tb dv/tests/cases/perf.list $(JOBS)
@@ -58,7 +65,7 @@ test-perf:
 # the attention engine's testbench, in the same way
 test-att:
 	COVERAGE=1 BENCH=att KNOWN=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/att_tb dv/tests/cases/att_known.list $(JOBS)
-	COVERAGE=1 BENCH=att REUSE=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/att_tb <(cat dv/tests/cases/att_regress.list dv/tests/cases/att_long.list) $(JOBS)
+	COVERAGE=1 BENCH=att REUSE=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/att_tb <(cat dv/tests/cases/att_long.list dv/tests/cases/att_regress.list) $(JOBS)
 
 test-att-perf:
 	BENCH=att REUSE=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/att_tb dv/tests/cases/att_perf.list $(JOBS)
