@@ -130,6 +130,8 @@ def mutate_and_run(row, args):
     environment["MAKEFLAGS"] = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
     if row["bench"] == "att":
         environment["MAKEFLAGS"] = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+    if args.opt:
+        environment["MAKEFLAGS"] = "OPT_FAST=%s OPT_SLOW=-O0 OPT_GLOBAL=%s" % (args.opt, args.opt)
     environment["OPT_FLAGS"] = environment["MAKEFLAGS"]
     with open(os.path.join(scratch, "run.log"), "w") as log:
         log.write(line + "\n")
@@ -159,6 +161,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600, help="limit per mutant, seconds")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--bench", choices=["all"] + sorted(TABLES), default="all", help="table to run")
+    parser.add_argument("--opt", choices=["-O0", "-O1", "-O2"], help="compiler optimization of every top-level build")
     parser.add_argument("ids", nargs="*", help="rows of the table to run, by id")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
