@@ -123,13 +123,8 @@ def mutate_and_run(row, args):
                        CCACHE_NOHASHDIR="1")
     if shutil.which("ccache"):
         environment["OBJCACHE"] = "ccache"
-    # the matrix tests of a mutant run for seconds, so an unoptimized build is
-    # faster overall; the attention testbench has no idle watchdog, and a hung
-    # attention mutant simulates 1,000,000 cycles or more, about 3.6 times
-    # faster at -O1
+    # the top-level tests of a mutant run for seconds, so an unoptimized build is faster overall
     environment["MAKEFLAGS"] = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-    if row["bench"] == "att":
-        environment["MAKEFLAGS"] = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
     if args.opt:
         environment["MAKEFLAGS"] = "OPT_FAST=%s OPT_SLOW=-O0 OPT_GLOBAL=%s" % (args.opt, args.opt)
     environment["OPT_FLAGS"] = environment["MAKEFLAGS"]
