@@ -2,18 +2,20 @@ Mutation testing
 ================
 
 A mutant is one deliberate one-line fault in the RTL. It is applied to a copy
-of ``rtl/`` and ``dv/`` under ``build/mutants/<id>/`` and run against the
-tests named for it. The shipped RTL never carries a mutant. A mutant is killed
-when one of its tests fails, which includes an assertion or the cycle watchdog
-firing. It survives when every test passes. A build error, a line that can no
+of ``rtl/`` and ``dv/`` under ``build/mutants/<id>/`` (``build/mutants/att/<id>/``
+for the attention engine) and run against the tests named for it. The
+shipped RTL never carries a mutant. A mutant is killed when one of its tests
+fails, which includes an assertion or the cycle watchdog firing. It survives when every test passes. A build error, a line that can no
 longer be found and a wall-clock time-out are errors, not kills, and fail the
 run.
 
-The table of mutants is ``dv/tests/cases/mutants.tsv``. Each row gives the
-file, the line number at the draw, the unit, the class, the operator, the old
-and new text of the line and the tests. The first 30 rows were drawn once and
-committed before any run. Later draws only add rows, and a row is removed only
-if it does not build or its line is gone.
+Each engine has its own table of mutants, ``dv/tests/cases/mutants.tsv`` for
+the matrix engine and ``dv/tests/cases/att_mutants.tsv`` for the attention
+engine. Each row gives the file, the line number at the draw, the unit, the
+class, the operator, the old and new text of the line and the tests. The first
+30 rows of each table were drawn once and committed before any run. Later
+draws only add rows, and a row is removed only if it does not build or its
+line is gone.
 
 Drawing
 -------
@@ -34,10 +36,11 @@ shuffled with ``shuf``, whose random source is the AES-256-CTR key stream of
 seed 20261220, as the GNU coreutils manual describes for
 ``--random-source``. The same seed and the same RTL give the same draw. The
 first pairs on lines not yet in the table are taken, and a pair whose copy does
-not elaborate in ``verilator --lint-only`` is skipped. The first 30 rows were
-drawn with an earlier random source file, which the seed replaces, so the seed
-governs only later draws. The strata and their shares of the first 30 rows are
-given below, and later draws split their rows evenly over the four strata.
+not elaborate in ``verilator --lint-only`` is skipped. The first 30 matrix
+rows were drawn with an earlier random source file, which the seed replaces,
+so the seed governs only later draws. The strata and their shares of the
+first 30 rows are given below, and later draws split their rows evenly over
+the strata.
 
 .. list-table::
    :header-rows: 1
@@ -51,6 +54,15 @@ given below, and later draws split their rows evenly over the four strata.
    * - Datapath
      - 10
      - 5
+
+``scripts/mutant_draw.py --bench att`` draws the attention engine's table in
+the same way. Its candidate lines are those of the attention units in
+``rtl/bmx_att.f`` (``rtl/bmx_att_*.v``, the top level included), less the
+generated exp2 and reciprocal tables. The modules that the attention engine
+shares with the matrix engine are drawn only for the matrix table. No
+attention unit has a testbench of its own, so the two strata are the classes
+alone, with 15 rows each. The first 30 attention rows were drawn with the
+seed 20261220.
 
 The operators, in their fixed order, are listed below.
 
@@ -83,34 +95,60 @@ units one top-level test (``ring_wrap`` for host, ``int8_96x160x320`` for seq,
 ``int8_odd_strides`` for agen, ``int8_random`` for spad and ``int8_edges`` for
 epi).
 
+An attention row names one test of ``att_regress.list`` or ``att_long.list``,
+chosen by hand after the draw as the shortest attention test expected to
+kill the fault. These are ``att_single_fp32_r1`` (four single jobs with R = 1)
+for faults on the main path, ``att_order_earlier_append`` (two jobs, the
+first with an append, the shortest attention test) for faults on the append
+path and for faults that hang the engine, ``att_append`` where
+two append jobs must overlap, ``att_a1`` for positions outside the slice,
+``att_single_fp32_r16`` for the O address wrap of T = 2, ``att_pages`` for
+the page span, and ``att_random`` for faults that only special values or the
+FP8 caches reach. A hang is caught sooner by ``att_order_earlier_append``,
+which waits 300,000 cycles for a completion, than by the other tests, which
+wait up to 2,000,000 cycles. The attention testbench has no idle watchdog,
+and the unoptimized build simulates about 2,200 cycles per CPU second, so a
+hang costs about 140 s of CPU time in the ordering test and about 900 s in
+the others.
+
 Running
 -------
 
-``make mutants``, which CI runs, runs every row with ``scripts/mutant_run.py``.
-The tests of a row are either unit testbench tests
+``make mutants``, which CI runs, runs every row of both tables with
+``scripts/mutant_run.py`` (``--bench matrix`` or ``--bench att`` runs one
+table, and row ids after it run those rows in the order given). The tests of
+a matrix row are either unit testbench tests
 (``dv/unit/<unit>/run.sh <test> ...`` with their default seeds), top-level
 tests run with the seed of their line in ``dv/tests/cases/regress.list`` or
 ``long.list``, or ``eqy <module>``. An eqy row compares the mutated module
 with the shipped one, with the ``sat`` strategy at depth 5, and counts as
 equivalent only if every partition is proved.
 
+An attention row runs its test with ``BENCH=att`` and the seed of its first
+line in ``att_regress.list`` or ``att_long.list``. It takes no watchdog
+plusargs, because each attention test sets its own cycle limit, and the
+attention testbench has no idle watchdog.
+
 The old text locates the line. Where the line number no longer holds that
 text, the one line whose text matches with white space ignored is used, so a
 reformatted or moved line is still found. A line that is not found is an
 error.
 
-Each mutant runs in its own folder, top-level mutants first because their
-builds are the longest. ``MUTANT_JOBS`` (default 4) mutants run at once, each
-top-level build with two compile jobs and without optimization
-(``OPT_FAST=-O0``), because most tests of a mutant run for seconds. The
-compiler calls go through ccache, so the objects that a mutant leaves
-unchanged are built once per run. A row whose test is ``waived`` is not run,
-and its reason is given below. At most two rows may be waived. One line is
-printed per mutant, and the run ends with ``N passed, N failed``, where passed
+Each mutant runs in its own folder, attention rows and then the other
+top-level rows first, because their builds are the longest. ``MUTANT_JOBS``
+(default 4) mutants run at once, each top-level build with two compile jobs
+and without optimization (``OPT_FAST=-O0``), because most tests of a mutant
+run for seconds. ``--opt`` sets another level for every top-level build. The
+compiler calls go through ccache. The generated model of the whole design
+changes with each mutant, so only a part of the objects are found in the cache
+(about two fifths of the compiler calls of the attention runs recorded below).
+A row whose test is ``waived`` is not run, and its reason is given below. At
+most two rows may be waived. One line is printed per mutant with its
+wall-clock seconds, and the run ends with ``N passed, N failed``, where passed
 counts killed, equivalent and waived mutants.
 
-Results
--------
+Matrix engine results
+---------------------
 
 The rows and their results are listed below. Rows 2, 3, 5, 12, 13, 27, 29 and
 30 survived the first full run because the test then named for them could not
@@ -299,3 +337,174 @@ versions. The mutant passes ``record_write_error``, ``axi_read_error``,
 show it, because the link between ``abort_reg`` and the poison bits is an
 invariant of the whole sequencer, and it reports the partition
 ``records_next`` as not proved.
+
+Attention engine results
+------------------------
+
+The attention rows were run with ``scripts/mutant_run.py --bench att`` on the
+attention RTL as it stood when the table was drawn, three rows at a time on a
+shared machine, so the times printed per row are not those of a quiet run.
+Attention RTL and tests that are still being added can change these results.
+
+Rows 3, 5, 11 and 12 first named ``att_single_fp32_r1``. None of them
+finished in that test's 2,000,000-cycle completion wait: row 3 was stopped by
+the 3,000 s wall-clock limit, an error, and rows 5, 11 and 12 were stopped by
+hand after more than six minutes of CPU time, where a passing run takes
+about two seconds. They hang the engine, so they and rows 8 and 10, which had
+not yet run, now name ``att_order_earlier_append``, and the results below are
+from that test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Unit
+     - Fault
+     - Result and test
+   * - 1
+     - out
+     - first beat flag of an appended row inverted (``bmx_att_out_append.v``)
+     - killed, ``att_order_earlier_append``
+   * - 2
+     - pv
+     - accumulator window load condition inverted (``bmx_att_pv_acc.v``)
+     - killed, ``att_single_fp32_r1``
+   * - 3
+     - out
+     - drop on a poisoned job condition inverted (``bmx_att_out.v``)
+     - not run, ``att_order_earlier_append``
+   * - 4
+     - pv
+     - slice step condition inverted (``bmx_att_pv.v``)
+     - killed, ``att_single_fp32_r1``
+   * - 5
+     - out
+     - job take stuck at 1 (``bmx_att_out.v``)
+     - not run, ``att_order_earlier_append``
+   * - 6
+     - softmax
+     - score ready stuck at 0 (``bmx_att_softmax.v``)
+     - not run, ``att_order_earlier_append``
+   * - 7
+     - qk
+     - Q buffer read condition inverted (``bmx_att_qk_qbuf.v``)
+     - survived, ``att_single_fp32_r1``
+   * - 8
+     - qk
+     - Q fill start condition inverted (``bmx_att_qk_issue.v``)
+     - not run, ``att_order_earlier_append``
+   * - 9
+     - seq
+     - job accept stuck at 1 (``bmx_att_seq.v``)
+     - killed, ``att_single_fp32_r1``
+   * - 10
+     - out
+     - factor queue pop stuck at 0 (``bmx_att_out.v``)
+     - not run, ``att_order_earlier_append``
+   * - 11
+     - seq
+     - abort condition inverted (``bmx_att_seq.v``)
+     - not decided (the compiler was stopped for lack of memory on the shared machine), ``att_order_earlier_append``
+   * - 12
+     - out
+     - reciprocal round step == to != (``bmx_att_out_rcp.v``)
+     - not run, ``att_order_earlier_append``
+   * - 13
+     - qk
+     - position done stuck at 0 (``bmx_att_qk_issue.v``)
+     - not run, ``att_order_earlier_append``
+   * - 14
+     - out
+     - appended rows of a job 2T + 1 (``bmx_att_out_append.v``)
+     - killed, ``att_order_earlier_append``
+   * - 15
+     - walk
+     - job started clear condition inverted (``bmx_att_walk.v``)
+     - not run, ``att_order_earlier_append``
+   * - 16
+     - kv
+     - zero flag taken at exponent field 1 (``bmx_att_kv_decode.v``)
+     - survived, ``att_random``
+   * - 17
+     - kv
+     - ring bank write data arms swapped (``bmx_att_kv_ring.v``)
+     - killed, ``att_single_fp32_r1``
+   * - 18
+     - out
+     - high O address base arms swapped (``bmx_att_out_addr.v``)
+     - survived, ``att_single_fp32_r16``
+   * - 19
+     - softmax
+     - zero probability flag stuck at 1 (``bmx_att_softmax.v``)
+     - killed, ``att_single_fp32_r1``
+   * - 20
+     - kv
+     - BF16 zero fraction stuck at 0 (``bmx_att_kv_decode.v``)
+     - survived, ``att_random``
+   * - 21
+     - softmax
+     - running maximum update condition inverted (``bmx_att_softmax.v``)
+     - killed, ``att_single_fp32_r1``
+   * - 22
+     - pv
+     - NaN of the running sum || to && (``bmx_att_pv_mac.v``)
+     - survived, ``att_random``
+   * - 23
+     - kv
+     - V mask of positions outside the slice stuck at 0 (``bmx_att_kv.v``)
+     - killed, ``att_a1``
+   * - 24
+     - softmax
+     - row active flag stuck at 0 (``bmx_att_softmax.v``)
+     - killed, ``att_single_fp32_r1``
+   * - 25
+     - out
+     - append context tag == to != (``bmx_att_out.v``)
+     - survived, ``att_append``
+   * - 26
+     - qk
+     - K infinity || to && (``bmx_att_qk_lane.v``)
+     - survived, ``att_random``
+   * - 27
+     - qk
+     - Q fill end row == to != (``bmx_att_qk_issue.v``)
+     - survived, ``att_single_fp32_r1``
+   * - 28
+     - qk
+     - subnormal score shift arms swapped (``bmx_att_qk_round.v``)
+     - killed, ``att_random``
+   * - 29
+     - qk
+     - carry into the dot product sum && to || (``bmx_att_qk_lane.v``)
+     - killed, ``att_single_fp32_r1``
+   * - 30
+     - walk
+     - page span term off by one (``bmx_att_walk_job.v``)
+     - survived, ``att_pages``
+
+The survivors and what each needs are listed below. None was run against
+another test.
+
+- Row 7 registers the Q buffer's output in the cycles without a read. With
+  R = 1 the read address does not change between those cycles and the read,
+  so the registered value is the same. A test with R > 1 or two Q passes
+  (``att_single_fp32_r8``) is expected to kill it.
+- Row 16 marks an element with exponent field 1 as zero instead of one with
+  field 0. The flag feeds only the ordering fault that the value unit's
+  checker watches, so only a block whose every element is zero tells the two
+  apart. It needs a job with an all-zero K or V block in the slice.
+- Rows 20, 22 and 26 need special values that ``att_random`` seed 11 did not
+  place where they matter: row 20 an infinite element in a BF16 cache, which
+  it decodes as NaN, row 22 a NaN in V, and row 26 an infinite K element.
+  Directed jobs with those values are needed.
+- Row 18 swaps the high halves of the O address base at a head wrap. They
+  differ only when the O rows of one job cross a 2^37-byte boundary, which no
+  test places.
+- Row 25 picks the append context whose tag differs from the open job's. It
+  changes the result only when two append jobs with different T or append
+  sizes are in the two contexts at once.
+- Row 27 ends the Q fill after its first row. With R = 1 that row is the only
+  one, so ``att_single_fp32_r8`` is expected to kill it.
+- Row 30 changes one term of the page span, which only feeds the check of a
+  page address past 2^48 (code 0x16). That check is not yet tested at the top
+  level (Known issues).

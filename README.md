@@ -150,17 +150,73 @@ the output of `verible-verilog-format` with the flags in the Makefile (`make
 format` rewrites them). `make elab` reads each engine into Yosys and checks
 it for latches, combinational loops, undriven and multiply driven nets.
 `make test` runs the unit testbenches of the AXI master, the MAC array and the
-row accumulate units, then the top-level regressions of the two engines side
-by side, with random initial state and the bound assertion checkers on. Each
-top-level job is checked byte for byte against the engine's reference model
-and again in float64 with NumPy and ml-dtypes. The tests of the known-issues
-lists (`dv/tests/cases/known.list` and `att_known.list`) run first and are
-reported without failing the target. Every testbench is built with coverage
-counters, and `make coverage` reports line and branch coverage of the matrix
-engine's `rtl/` per unit and the cover points from what `make test` left.
+row accumulate units beside the top-level regressions of the two engines, with
+random initial state and the bound assertion checkers on. Each top-level job
+is checked byte for byte against the engine's reference model and again in
+float64 with NumPy and ml-dtypes. The tests of the known-issues lists
+(`dv/tests/cases/known.list` and `att_known.list`) run first and are reported
+without failing the target, and the long lists start before the regression
+lists. Of the `TEST_JOBS` simulation slots the attention regression takes one
+(`ATT_TEST_JOBS`) and the matrix regression the rest, because the attention
+lists take about 300 s of simulation in all.
+
+Every testbench is built with coverage counters, and `make coverage` reports
+line and branch coverage per unit and the cover points of each engine from
+what `make test` left, rerunning any test of either regression whose counts
+are missing. The matrix engine's figures come from its unit testbenches and
+regression and cover the modules it shares with the attention engine. The
+attention engine's figures cover `rtl/bmx_att_*.v` from the attention
+regression, with the cover statements of `dv/checkers/bmx_att_*_checker.sv`
+and the covergroup bins of `dv/att/att_coverage.svh`. A failed run's counts
+are left out, and every exclusion is listed with its reason in
+`dv/coverage_waivers.tsv`. The target fails when a unit of either engine is
+below 90% of its lines or branches or a cover point is not hit.
+`ATT_COVERAGE_STRICT=0` keeps the attention figures advisory, and the lines
+and branches not reached are listed in `build/coverage_missed.txt`.
 `make formal` runs the SymbiYosys proofs (Verification, Formal proofs). `make
-mutants` applies each row of `dv/tests/cases/mutants.tsv` to a copy of the
-design and runs its test (Mutation testing).
+mutants` applies each row of `dv/tests/cases/mutants.tsv` and
+`att_mutants.tsv` to a copy of the design and runs its test (Mutation
+testing).
+
+`.ci/run` starts `make lint`, `make elab` and `make formal` beside `make
+test`, followed by `make coverage`. It also starts `make mutants` at once with
+`nice -n 10`, so that the mutant builds take the cores that the regressions
+leave idle, above all in the tail of the long tests. Each target writes its
+own log under `build/ci/`, and the logs are printed at the end with each
+target's time and status. The run fails if any target fails.
+
+The parts of a CI run were measured one by one on a machine that three
+OpenROAD layout runs and other engineers' builds and simulations shared, at a
+load average of 20 to 29 on 8 cores (about 9 for the attention bench build),
+so wall-clock times there are three to six times the CPU times. CPU time is
+the sum over every process of the step.
+
+| step | CPU time | wall time |
+|---|---|---|
+| `make lint` | 72 s | 464 s |
+| `make elab` | 107 s | 626 s |
+| matrix testbench build with coverage (`-O1`, 2 compile jobs) | 408 s | 1,637 s |
+| attention testbench build with coverage (`-O1`, 2 compile jobs) | 181 s | 291 s |
+| attention testbench build for a mutant (`-O0`, no coverage, no ccache) | 110 s | 493 s |
+| attention regression and long lists, 29 tests, 3 at once | 242 s | 561 s |
+| longest attention tests: `att_random_long` 32 and 31 | 55 s and 52 s | 359 s and 348 s |
+| next longest: `att_malformed`, `att_long_*` | 10 to 14 s each | 53 to 69 s |
+| one attention mutant, build and test | | 357 to 651 s |
+
+A hung attention mutant can cost more than its build. The attention
+testbench has no idle watchdog such as the matrix testbench's 20,000 cycles,
+and the unoptimized mutant build simulates about 2,200 cycles per CPU second
+(the regression's `-O1` build about 7,800), so a hang costs about 140 s in
+the 300,000-cycle completion wait of the `att_order_*` tests and about 900 s
+in the 2,000,000-cycle wait of the others. Rows that hang therefore name
+`att_order_earlier_append`. The unit testbenches, `make
+formal`, the matrix regression's tests and the matrix mutants were not timed
+for this breakdown, and no whole `.ci/run` was timed after these changes,
+because the shared machine allowed at most three simulations at once. A full
+`.ci/run` before the attention mutants took 2,421 s on a quiet 8-core machine
+(test 1,412 s, mutants 782 s), and 4,496 s on the same machine while three
+layout runs shared it (lint 76 s, elab 121 s, test 2,028 s, coverage 8 s,
+formal 79 s, mutants 2,184 s).
 
 Outside CI, `make test-perf` and `make test-att-perf` run the utilization
 and read-port measurements, `make model` runs the three Murphi models
@@ -174,11 +230,7 @@ is far past 40,000 cells: every unit at full size except the MAC array, laid
 out at 4 × 4 with its cell, and the row accumulate units, laid out at eight
 rows and as one row unit with its macro. The tools are Verilator 5.052,
 slang 11, Verible, Yosys 0.69 with eqy, SymbiYosys and abc, ccache (Debian
-package, which `.ci/run` installs) and Python 3 with NumPy and ml-dtypes. A
-full `.ci/run` with both engines took 4,496 s on an 8-core machine that
-three layout runs shared (lint 76 s, elab 121 s, test 2,028 s, coverage 8 s,
-formal 79 s, mutants 2,184 s). Before the attention engine was added it took
-1,856 s on the same machine with nothing beside it.
+package, which `.ci/run` installs) and Python 3 with NumPy and ml-dtypes.
 
 ## Measured results
 
@@ -225,6 +277,9 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 | 32 jobs of L = 512 for different sequences, R = 8, D = 128, E4M3, 10% random ready deassertion on every channel | ≥ 80% | 88.1% | `make test-att-perf` (`att_batch_perf`) |
 | Decode, L = 4,096, R = 8, D = 128, BF16 cache | | 98.1% | `make test-att-perf` (`att_decode_bf16_perf`) |
 | L = 64, R = 8, D = 128, E4M3, BF16 out, to irq | ≤ 1,800 cycles | 1,971 cycles (missed) | `make test` (`att_latency`, known-issues list) |
+| Line and branch coverage of `rtl/bmx_att_*.v`, every unit (exp2 and reciprocal table entries excluded), from the 29 runs of the regression and long lists | ≥ 90% each | lowest unit: output, 98.3% of lines, 96.3% of branches; total 99.6% and 98.5% | `make coverage` (report step) |
+| Attention cover points (checker cover statements and covergroup bins) | every one hit | 159 of 190 (missed, and the report names each point not hit) | `make coverage` (report step) |
+| Attention mutants, 30 rows, on the attention RTL as drawn | every one killed or proved equivalent, at most two waived | 12 killed, 9 survived (rows 7, 16, 18, 20, 22, 25, 26, 27, 30), 1 not decided and 8 not run (Mutation testing) | `make mutants` (`scripts/mutant_run.py --bench att`) |
 | Ordering model, three jobs on one page, 864 job shapes | no error, no deadlock, within 5 minutes | 2,478,012 states, no error, liveness holds, in 82 s; finds the deadlock of review case A2 with the last-V rule removed | `make model` |
 
 ## Known issues
@@ -318,7 +373,9 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 - The ring buffer commits a written beat within 4 cycles, which the walker's
   announcement of a block relies on. This rests on the unit's bound checker
   and its runs, not on a proof.
-- No line, branch or cover point coverage of the attention RTL is collected
-  or reported, it has no formal proofs and no mutants, the softmax and value
-  units have no committed unit testbenches, and its units have not been
-  synthesized or placed.
+- 31 of the attention engine's 190 cover points are not hit by its regression
+  and long lists, so `make coverage` fails unless `ATT_COVERAGE_STRICT=0`.
+  12 of its 30 mutants were killed and 9 survived (rows 7, 16, 18, 20, 22,
+  25, 26, 27, 30), and 9 are not yet decided (Mutation testing). The engine
+  has no formal proofs, the softmax and value units have no committed unit
+  testbenches, and its units have not been synthesized or placed.
