@@ -347,12 +347,14 @@ shared machine, so the times printed per row are not those of a quiet run.
 Attention RTL and tests that are still being added can change these results.
 
 Rows 3, 5, 11 and 12 first named ``att_single_fp32_r1``. None of them
-finished in that test's 2,000,000-cycle completion wait: row 3 was stopped by
+finished in that test's 2,000,000-cycle completion wait. Row 3 was stopped by
 the 3,000 s wall-clock limit, an error, and rows 5, 11 and 12 were stopped by
-hand after more than six minutes of CPU time, where a passing run takes
-about two seconds. They hang the engine, so they and rows 8 and 10, which had
+hand after 4 to 6.5 minutes of CPU time, where a passing run of that test
+takes about 2 s. They hang the engine, so they and rows 8 and 10, which had
 not yet run, now name ``att_order_earlier_append``, and the results below are
-from that test.
+from that test. Row 11 was built twice with it, and both times the
+compiler was stopped for lack of memory on the shared machine, so it is not
+decided.
 
 .. list-table::
    :header-rows: 1
@@ -372,7 +374,7 @@ from that test.
    * - 3
      - out
      - drop on a poisoned job condition inverted (``bmx_att_out.v``)
-     - not run, ``att_order_earlier_append``
+     - killed, ``att_order_earlier_append``
    * - 4
      - pv
      - slice step condition inverted (``bmx_att_pv.v``)
@@ -380,11 +382,11 @@ from that test.
    * - 5
      - out
      - job take stuck at 1 (``bmx_att_out.v``)
-     - not run, ``att_order_earlier_append``
+     - killed, ``att_order_earlier_append``
    * - 6
      - softmax
      - score ready stuck at 0 (``bmx_att_softmax.v``)
-     - not run, ``att_order_earlier_append``
+     - killed, ``att_order_earlier_append``
    * - 7
      - qk
      - Q buffer read condition inverted (``bmx_att_qk_qbuf.v``)
@@ -392,7 +394,7 @@ from that test.
    * - 8
      - qk
      - Q fill start condition inverted (``bmx_att_qk_issue.v``)
-     - not run, ``att_order_earlier_append``
+     - killed, ``att_order_earlier_append``
    * - 9
      - seq
      - job accept stuck at 1 (``bmx_att_seq.v``)
@@ -400,7 +402,7 @@ from that test.
    * - 10
      - out
      - factor queue pop stuck at 0 (``bmx_att_out.v``)
-     - not run, ``att_order_earlier_append``
+     - killed, ``att_order_earlier_append``
    * - 11
      - seq
      - abort condition inverted (``bmx_att_seq.v``)
@@ -408,11 +410,11 @@ from that test.
    * - 12
      - out
      - reciprocal round step == to != (``bmx_att_out_rcp.v``)
-     - not run, ``att_order_earlier_append``
+     - killed, ``att_order_earlier_append``
    * - 13
      - qk
      - position done stuck at 0 (``bmx_att_qk_issue.v``)
-     - not run, ``att_order_earlier_append``
+     - killed, ``att_order_earlier_append``
    * - 14
      - out
      - appended rows of a job 2T + 1 (``bmx_att_out_append.v``)
@@ -420,7 +422,7 @@ from that test.
    * - 15
      - walk
      - job started clear condition inverted (``bmx_att_walk.v``)
-     - not run, ``att_order_earlier_append``
+     - killed, ``att_order_earlier_append``
    * - 16
      - kv
      - zero flag taken at exponent field 1 (``bmx_att_kv_decode.v``)

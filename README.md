@@ -201,7 +201,7 @@ the sum over every process of the step.
 | attention regression and long lists, 29 tests, 3 at once | 242 s | 561 s |
 | longest attention tests: `att_random_long` 32 and 31 | 55 s and 52 s | 359 s and 348 s |
 | next longest: `att_malformed`, `att_long_*` | 10 to 14 s each | 53 to 69 s |
-| one attention mutant, build and test | | 357 to 651 s |
+| one attention mutant, build (`-O0`, ccache) and test | | 96 to 907 s, the longest for mutants that hang until the 300,000-cycle completion wait |
 
 A hung attention mutant can cost more than its build. The attention
 testbench has no idle watchdog such as the matrix testbench's 20,000 cycles,
@@ -279,7 +279,7 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 | L = 64, R = 8, D = 128, E4M3, BF16 out, to irq | ≤ 1,800 cycles | 1,971 cycles (missed) | `make test` (`att_latency`, known-issues list) |
 | Line and branch coverage of `rtl/bmx_att_*.v`, every unit (exp2 and reciprocal table entries excluded), from the 29 runs of the regression and long lists | ≥ 90% each | lowest unit: output, 98.3% of lines, 96.3% of branches; total 99.6% and 98.5% | `make coverage` (report step) |
 | Attention cover points (checker cover statements and covergroup bins) | every one hit | 159 of 190 (missed, and the report names each point not hit) | `make coverage` (report step) |
-| Attention mutants, 30 rows, on the attention RTL as drawn | every one killed or proved equivalent, at most two waived | 12 killed, 9 survived (rows 7, 16, 18, 20, 22, 25, 26, 27, 30), 1 not decided and 8 not run (Mutation testing) | `make mutants` (`scripts/mutant_run.py --bench att`) |
+| Attention mutants, 30 rows, on the attention RTL as drawn | every one killed or proved equivalent, at most two waived | 20 killed, 9 survived (rows 7, 16, 18, 20, 22, 25, 26, 27, 30), 1 not decided (Mutation testing) | `make mutants` (`scripts/mutant_run.py --bench att`) |
 | Ordering model, three jobs on one page, 864 job shapes | no error, no deadlock, within 5 minutes | 2,478,012 states, no error, liveness holds, in 82 s; finds the deadlock of review case A2 with the last-V rule removed | `make model` |
 
 ## Known issues
@@ -375,7 +375,7 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   and its runs, not on a proof.
 - 31 of the attention engine's 190 cover points are not hit by its regression
   and long lists, so `make coverage` fails unless `ATT_COVERAGE_STRICT=0`.
-  12 of its 30 mutants were killed and 9 survived (rows 7, 16, 18, 20, 22,
-  25, 26, 27, 30), and 9 are not yet decided (Mutation testing). The engine
+  20 of its 30 mutants were killed and 9 survived (rows 7, 16, 18, 20, 22,
+  25, 26, 27, 30), and row 11 is not yet decided (Mutation testing). The engine
   has no formal proofs, the softmax and value units have no committed unit
   testbenches, and its units have not been synthesized or placed.
