@@ -88,10 +88,10 @@ def command(scratch, row, jobs):
         return line, ["obj/" + BENCHES[unit][0]]
     known = seeds(row["bench"])
     if row["bench"] == "att":
-        # the attention tests set their own cycle limits and wait at most
-        # 2,000,000 cycles for a completion, which ends a hung mutant
+        # the attention tests set their own cycle limits, and the idle
+        # watchdog ends a hung mutant long before their completion waits
         with open(os.path.join(scratch, "cases.list"), "w") as handle:
-            handle.writelines("%s %s\n" % (name, known[name]) for name in words)
+            handle.writelines("%s %s +IDLE_CYCLES=%d\n" % (name, known[name], IDLE_CYCLES) for name in words)
         line = "BENCH=att TEST_TIMEOUT=3000 dv/scripts/run_tests.sh tb cases.list %d" % jobs
         return line, ["tb/obj/Vtb_att_top"]
     with open(os.path.join(scratch, "cases.list"), "w") as handle:

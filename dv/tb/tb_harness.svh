@@ -14,6 +14,24 @@
     end
   end
 
+  // idle watchdog, off unless +IDLE_CYCLES is given: no handshake on either
+  // port for that many cycles while the test runs is taken as a hang
+  longint idle_limit = 0;
+  longint last_transfer = 0;
+  initial void'($value$plusargs("IDLE_CYCLES=%d", idle_limit));
+  always @(posedge clk) begin
+    if ((mem_if.arvalid && mem_if.arready) || (mem_if.rvalid && mem_if.rready) ||
+        (mem_if.awvalid && mem_if.awready) || (mem_if.wvalid && mem_if.wready) ||
+        (mem_if.bvalid && mem_if.bready) || (host_if.awvalid && host_if.awready) ||
+        (host_if.arvalid && host_if.arready)) begin
+      last_transfer <= host_if.cycle;
+    end
+    if ((idle_limit != 0) && (host_if.cycle - last_transfer > idle_limit)) begin
+      $display("ERROR: no transfer on either port for %0d cycles", idle_limit);
+      $fatal(1, "TEST FAILED");
+    end
+  end
+
   // the including top names its engine in BMX_TB_DUT, or leaves it undefined
   // for a build of the reference model alone
 `ifdef BMX_TB_DUT

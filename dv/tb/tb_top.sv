@@ -6,24 +6,6 @@ module tb_top;
 `define BMX_TB_DUT bmx_top
 `include "tb_harness.svh"
 
-  // idle watchdog, off unless +IDLE_CYCLES is given: no handshake on either
-  // port for that many cycles while the test runs is taken as a hang
-  longint idle_limit = 0;
-  longint last_transfer = 0;
-  initial void'($value$plusargs("IDLE_CYCLES=%d", idle_limit));
-  always @(posedge clk) begin
-    if ((mem_if.arvalid && mem_if.arready) || (mem_if.rvalid && mem_if.rready) ||
-        (mem_if.awvalid && mem_if.awready) || (mem_if.wvalid && mem_if.wready) ||
-        (mem_if.bvalid && mem_if.bready) || (host_if.awvalid && host_if.awready) ||
-        (host_if.arvalid && host_if.arready)) begin
-      last_transfer <= host_if.cycle;
-    end
-    if ((idle_limit != 0) && (host_if.cycle - last_transfer > idle_limit)) begin
-      $display("ERROR: no transfer on either port for %0d cycles", idle_limit);
-      $fatal(1, "TEST FAILED");
-    end
-  end
-
   // rready stays high apart from single cycles
   logic rready_low;
   always @(posedge clk) begin
