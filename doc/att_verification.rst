@@ -598,8 +598,8 @@ unit's checker file (``bmx_att_*_proof_checker``), bound to the same unit.
        reset (see below)
      - bmc
      - 20 cycles
-     - FAIL (known)
-     - 11
+     - PASS
+     - 5
    * - ``bmx_att_walk`` (``bmx_att_walk_kv``)
      - ``a_block_count``, ``a_block_rows``: each ring opens blocks 0 to
        the job's last once, each with 16 rows and the last with
@@ -663,16 +663,10 @@ a job waits for every append write of earlier jobs), the fence inside the
 walker, the Q buffers' writes, and the statistics hand-over of the output
 unit, which its checker asserts (``a_free_stats``) but which has no proof.
 
-The output unit does not reset ``word_reg`` and ``job_bf16_reg``. A reset
-that lands while a BF16 job has issued the even word of a pair leaves the
-pair open, and in the first cycle after reset the unit issues one
-accumulator read of no job, whose word then moves down the pipeline. Task
-``bmx_att_out_reset`` finds this in 3 cycles (reset with ``word_reg`` = 30
-in state ``J_ROWS`` and ``job_bf16_reg`` set, expected no accumulator read
-before an ``accdone``, seen ``acc_rd_valid`` in the second cycle after reset).
-It stands in ``dv/formal/bmx_att_known.list``, whose tasks
-``run_formal.sh`` runs and reports without failing the target, and the
-other output tasks assume a reset state without it.
+Task ``bmx_att_out_reset`` found that an earlier output unit, which read a
+BF16 pair as two words, left the pair open across a reset and issued one
+accumulator read of no job in the first cycle after reset. The unit now reads
+a pair in one request from a reset state machine, and the task passes.
 
 The concurrent twins of these properties sit in the bound checkers:
 ``a_k_commit``, ``a_v_commit``, ``a_k_pool_room``, ``a_v_pool_room``,

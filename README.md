@@ -376,11 +376,6 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   (`bmx_att_kv_k`, `bmx_att_kv_v`), because abc pdr did not converge on it.
   With more requests interleaved it rests on the unit's bound checker and its
   runs.
-- The output unit does not reset `word_reg` and `job_bf16_reg`. A reset that
-  lands while a BF16 job has issued the even word of a pair makes the unit
-  issue one accumulator read of no job in the first cycle after reset, whose
-  word then moves down the output pipeline. The proof `bmx_att_out_reset`
-  fails on it and stands in `dv/formal/bmx_att_known.list`.
 - The attention engine's proofs of the output unit and the walker are bounded
   (20 and 16 cycles), because abc pdr did not converge on them in 15 minutes.
   The walker's proof covers the ring side of `bmx_att_walk_kv` only, not the
