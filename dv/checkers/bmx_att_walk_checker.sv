@@ -435,3 +435,158 @@ bind bmx_att_walk bmx_att_walk_proof_checker u_proof_checker (
     .vblk_ready   (vblk_ready),
     .ring_shift   (u_kv.ring_shift_reg)
 );
+
+// K and V rows at their memory addresses, and the append and fence order of the reads
+module bmx_att_walk_order_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                       flush,
+    input logic                       ctx_valid,
+    input logic [     `BMX_JOB_W-1:0] ctx_job,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the fence bit is kept
+    input logic [`BMX_ATT_DESC_W-1:0] ctx_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                       rq_valid,
+    input logic                       rq_ready,
+    input logic [     `BMX_JOB_W-1:0] rq_job,
+    input logic                       kv_open_valid,
+    input logic                       kv_open_v,
+    input logic [ `BMX_ATT_BLOCK-1:0] kv_open_mask,
+    input logic [      `BMX_JOBS-1:0] append_open_reg,
+    input logic [      `BMX_JOBS-1:0] poison_reg,
+    input logic [     `BMX_JOB_W-1:0] job_tag
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  localparam int ADDR_W = `BMX_ADDR_W;
+
+  // page addresses as they reach the stream, by page of the job
+  logic [ADDR_W-1:0] page_k[16];
+  logic [ADDR_W-1:0] page_v[16];
+  int unsigned pages_in;
+
+  always_ff @(posedge clk) begin
+    if (u_kv.start) begin
+      pages_in <= 0;
+    end else if (u_kv.page_valid) begin
+      page_k[pages_in%16] <= u_kv.page_k;
+      page_v[pages_in%16] <= u_kv.page_v;
+      pages_in <= pages_in + 1;
+    end
+  end
+
+  a_page_addr :
+  assert property (u_page.out_valid && !u_page.out_fail |-> (u_page.out_k == ADDR_W'($past(
+      u_page.k_base + 64'(u_page.in_page) * u_page.page_stride, 5
+  ))) && (u_page.out_v == ADDR_W'($past(
+      u_page.v_base + 64'(u_page.in_page) * u_page.page_stride, 5
+  ))));
+
+  // the first position of every opened block, in the order of the emitter
+  typedef struct {
+    int unsigned base;
+    int unsigned pos0;
+  } opened_t;
+
+  opened_t opened[$];
+  logic offer_fire;
+  int unsigned page_shift;
+  int unsigned row_beats;
+  int unsigned offset;
+  int unsigned position;
+  int unsigned page_index;
+  logic [ADDR_W-1:0] page_addr;
+  logic [ADDR_W-1:0] row_addr;
+
+  assign offer_fire = u_kv.offer_valid && u_kv.offer_take;
+  assign page_shift = 4 + $countones(u_kv.page_block_mask);
+  assign row_beats  = 1 << u_kv.row_shift;
+
+  always_comb begin
+    offset = 0;
+    position = 0;
+    page_index = 0;
+    if (opened.size() != 0) begin
+      offset = int'(u_kv.cur_dest_reg) - opened[0].base;
+      position = opened[0].pos0 + (offset >> u_kv.row_shift);
+      page_index = (position >> page_shift) - (int'(u_kv.slice_start) >> page_shift);
+    end
+    page_addr = u_kv.cur_v_reg ? page_v[page_index%16] : page_k[page_index%16];
+    row_addr  = page_addr + ADDR_W'(64'(position % (1 << page_shift)) * u_kv.token_stride);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || u_kv.kill) begin
+      opened.delete();
+    end else begin
+      if (u_kv.cur_finish && (opened.size() != 0)) begin
+        void'(opened.pop_front());
+      end
+      if (u_kv.open) begin
+        opened.push_back('{int'(u_kv.alloc[u_kv.sel_v]) << (u_kv.row_shift + 4),
+                         int'(u_kv.pos_reg[u_kv.sel_v])});
+      end
+    end
+  end
+
+  a_kv_row_addr :
+  assert property (offer_fire |-> (offset % row_beats == 0) && (u_kv.offer_addr == row_addr));
+  a_kv_row_whole :
+  assert property (offer_fire && !u_kv.coalesce |-> u_kv.offer_beats == row_beats);
+  a_kv_rows_packed :
+  assert property (offer_fire && u_kv.coalesce |-> u_kv.token_stride == (32 << u_kv.row_shift));
+  a_kv_page_known :
+  assert property (offer_fire |-> page_index < pages_in);
+
+  // a block that holds an appended position waits for the job's own append writes
+  int unsigned block_first;
+  int unsigned block_end;
+  int unsigned append_first;
+
+  assign block_first = int'(u_kv.pos_reg[kv_open_v]) - 16;
+  assign block_end = block_first + $countones(kv_open_mask);
+  assign append_first = int'(u_job.job_lseq_reg) - int'(u_job.job_t_reg);
+
+  a_kv_after_own_append :
+  assert property (kv_open_valid && u_job.job_append_reg && (block_end > append_first) |->
+                   !append_open_reg[job_tag]);
+
+  // a fenced job reads only with no read of another job in flight
+  logic [`BMX_JOBS-1:0] fence;
+  logic [`BMX_JOBS-1:0] others_quiet;
+
+  always_ff @(posedge clk) begin
+    if (ctx_valid) begin
+      fence[ctx_job] <= ctx_desc[`BMX_ATT_CTL_FENCE];
+    end
+  end
+
+  assign others_quiet = u_land.tag_quiet | (`BMX_JOBS'(1) << rq_job);
+
+  a_fence_alone :
+  assert property (rq_valid && rq_ready && fence[rq_job] && !poison_reg[rq_job] |->
+                   (&others_quiet));
+
+endmodule
+
+bind bmx_att_walk bmx_att_walk_order_checker u_order_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .ctx_valid      (ctx_valid),
+    .ctx_job        (ctx_job),
+    .ctx_desc       (ctx_desc),
+    .rq_valid       (rq_valid),
+    .rq_ready       (rq_ready),
+    .rq_job         (rq_job),
+    .kv_open_valid  (kv_open_valid),
+    .kv_open_v      (kv_open_v),
+    .kv_open_mask   (kv_open_mask),
+    .append_open_reg(append_open_reg),
+    .poison_reg     (poison_reg),
+    .job_tag        (job_tag)
+);
