@@ -613,11 +613,42 @@ unit's checker file (``bmx_att_*_proof_checker``), bound to the same unit.
      - 16 cycles
      - PASS
      - 76
+   * - ``bmx_att_walk_addr`` (``bmx_att_walk_page``, ``bmx_att_walk_kv``)
+     - The properties of ``bmx_att_walk`` on the same trackers, and
+       ``a_page_k``, ``a_page_v``: page i reaches the stream at K or V base
+       + page[i] · page stride. ``a_rq_addr``, ``a_rq_row``, ``a_rq_page``:
+       each K or V request starts on a row boundary of the ring, at the
+       address of row t = S + 16b + r of its block, which is the page's
+       address + (t mod P) · token stride, on a page that has arrived.
+       ``a_rq_whole``: without coalescing, a request is exactly one row.
+     - bmc
+     - 16 cycles
+     - PASS
+     - 143
+   * - ``bmx_att_walk_order_prove`` (``bmx_att_walk``)
+     - ``a_fence``: a read of a fenced job is issued only once every earlier
+       job has completed. ``a_rq_taken``, ``a_rq_tag``: a read carries the
+       tag of a job that the walker has taken.
+     - prove
+     - unbounded
+     - PASS
+     - 9
+   * - ``bmx_att_walk_order_own`` (``bmx_att_walk``)
+     - ``a_kv_after_own_append``: a block that holds an appended position of
+       its own job is opened only once every append write of the job has its
+       response.
+     - bmc
+     - 24 cycles
+     - PASS
+     - 104
 
 The times are wall-clock seconds from one run of ``dv/scripts/run_formal.sh``
 with two tasks at a time, on a machine shared with other work at a load
 average of about 20 to 35. That run took 771 s for all 17 tasks of both
 engines, and the matrix engine's 8 tasks took 206 s of it.
+The walker's address and order tasks were added later and were run on their
+own, in the same way as ``run_formal.sh`` runs them, with two tasks at a time
+at a load average of about 13. The whole target has not been run with them.
 
 The sizes and assumptions are these.
 
@@ -656,12 +687,50 @@ The sizes and assumptions are these.
   the rows, which the scoreboard's byte comparison covers. Its 16 cycles
   reach the first requests of a job, not a whole job, and abc pdr did not
   converge on it in 15 minutes.
+- The walker's address task puts the page unit in front of
+  ``bmx_att_walk_kv`` and feeds it one block table word per page, each a
+  free value below 16, for up to four pages. The job is the one of
+  ``bmx_att_walk``, and the skip to the slice start is the one the job unit
+  computes, (S mod P) · token stride. To keep the products small the bases
+  and strides are whole beats, the token stride is below 16 KB and at least
+  one row, the page stride is below 32 KB, and a base has free bits only in
+  5 to 23 and 44 to 47, which still reaches the carry between the two 24-bit
+  halves of a row pointer. With coalescing the token stride equals the row
+  length, as the job unit sets it, so the rows of one request lie back to
+  back in memory, and because S and P are multiples of 16 a block
+  never crosses a page. Its 16 cycles reach the first requests of a job, and
+  abc pdr and k-induction were not tried on it.
+- The walker's order task reads the whole ``bmx_att_walk`` for two jobs in
+  tag order, from a free first tag and context, without poison or flush.
+  The descriptors are checked ones at small sizes (S ≤ 32, L ≤ 32,
+  Lseq ≤ 96, T ≤ 2, G ≤ 2, P of 16 or 32, any format and D). The outputs of
+  the block table unit that end a job or deliver pages (``page_reserve``,
+  ``page_valid``, ``done``, ``idle``), every output of the page unit and of
+  the completion unit are cut to free signals, which allows every behaviour
+  of those units and more. The sequencer offers a job only after its
+  context, the second job with the fence bit only once the first has
+  completed, and completes a job only once the walker has left it with no
+  read of it waiting and every append write of it answered. Append
+  responses come only for a job that has issued a read. k-induction
+  (smtbmc with yices, 24 steps) failed on every property, its induction step
+  starting from an unreachable state. In a 15-minute abc pdr run that held
+  all five properties, pdr proved the fence, the tags and the earlier-append
+  hold (``a_kv_after_earlier_appends``, after about 7.5 minutes) but not the
+  own-append hold. Run alone, the earlier-append hold was not decided in 13
+  minutes, so it has no task in ``make formal`` and rests on its checker
+  assertion. The own-append hold is a task of its own, bounded at 24 cycles,
+  which reach the first blocks of the first job but no read of the second,
+  so a bounded run of the earlier-append hold would check nothing.
 
-The proofs do not cover the memory side of the walker (page addresses, the
-4 KB split and the bytes read), the walker's append holds (a K or V read of
-a job waits for every append write of earlier jobs), the fence inside the
-walker, the Q buffers' writes, and the statistics hand-over of the output
-unit, which its checker asserts (``a_free_stats``) but which has no proof.
+The 4 KB split is made in the AXI master, not in the walker, so the
+walker's tasks end at its requests. The master's read proof (``bmx_axi``,
+task ``read``) does not cover the split: it takes requests of at most 64
+bytes and checks completions, not burst addresses. Its bound checker asserts
+in simulation that no read burst crosses a 4 KB boundary (``a_ar_page``),
+but no assertion compares the bursts of a split request with the request's
+bytes. The proofs also leave out the Q buffers' writes and the statistics
+hand-over of the output unit, which its checker asserts (``a_free_stats``)
+but which has no proof.
 
 The output unit does not reset ``word_reg`` and ``job_bf16_reg``. A reset
 that lands while a BF16 job has issued the even word of a pair leaves the
@@ -682,7 +751,17 @@ The concurrent twins of these properties sit in the bound checkers:
 ``bmx_att_seq_proof_checker``; and the properties of the score, value,
 output and walker tasks under the same names in the
 ``bmx_att_*_proof_checker`` modules (the walker's block counts and first
-positions excepted, because they need the job's fields). In simulation the
+positions excepted, because they need the job's fields). The walker's address
+and order properties sit in ``bmx_att_walk_order_checker``:
+``a_page_addr`` checks each page address against its table word,
+``a_kv_row_addr``, ``a_kv_row_whole``, ``a_kv_rows_packed`` and
+``a_kv_page_known`` check each K or V request against the page addresses
+that arrived, ``a_kv_after_own_append`` checks the own-append hold, and
+``a_fence_alone`` checks that a read of a fenced job is issued with no read of
+another job in flight. The earlier-append hold is ``a_kv_after_earlier_appends``
+in ``bmx_att_walk_checker``. The tests ``att_append`` (seed 1),
+``att_order_held_read`` (1), ``att_order_fence`` (1), ``att_random_append``
+(14), ``att_pages`` (8) and ``att_random`` (11) pass with them. In simulation the
 value unit's checker keeps a dropped block until the flush. The tests
 ``att_single_bf16_r8`` (seed 5), ``att_queue`` (7), ``att_random`` (11),
 ``att_append`` (1), ``att_order_a5`` (1), ``att_reset_traffic`` (16) and

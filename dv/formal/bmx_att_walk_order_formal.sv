@@ -254,15 +254,16 @@ module bmx_att_walk_order_formal (
 
   always @(posedge clk) begin
     if (rst_n && !init_reg) begin
-`ifdef ORDER_OWN
+`ifdef ORDER_EARLIER
+      // K and V reads of the second job wait for every append write of the first
+      a_kv_after_earlier_appends : assert (!(rq_fire && rq_kv && rq_second) || !owed_reg[0]);
+`elsif ORDER_OWN
       // a block that holds an appended position waits for every append write of its job
       a_kv_after_own_append : assert (!(kv_open_valid && holds_appended) || !owed_reg[current]);
 `else
       // reads of a job only after its take, and only of the two jobs given
       a_rq_taken : assert (!rq_fire || taken_reg > {1'b0, rq_second});
       a_rq_tag : assert (!rq_valid || rq_job == first_tag || rq_job == first_tag + 1'b1);
-      // K and V reads of the second job wait for every append write of the first
-      a_kv_after_earlier_appends : assert (!(rq_fire && rq_kv && rq_second) || !owed_reg[0]);
       // a fenced job reads only once every earlier job has completed
       a_fence : assert (!(rq_fire && rq_second && fence_reg[1]) || done_reg);
 `endif

@@ -230,7 +230,7 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 | Decode, L = 4,096, R = 8, D = 64, E4M3, P = 16, vLLM layout with eight heads in each token slot (2-beat rows), review case A6 | | 93.4% | `make test-att-perf` (`att_vllm_d64_perf`) |
 | L = 64, R = 8, D = 128, E4M3, BF16 out, to irq | ≤ 1,800 cycles | 1,971 cycles (missed) | `make test` (`att_latency`, known-issues list) |
 | Ordering model, three jobs on one page, 864 job shapes | no error, no deadlock, within 5 minutes | 2,478,012 states, no error, liveness holds, in 82 s; finds the deadlock of review case A2 with the last-V rule removed | `make model` |
-| SymbiYosys proofs, 9 tasks (3 unbounded, 6 bounded at 16 to 20 cycles) | every task PASS | 8 of 9 PASS, in 1,330 s of task time with two tasks at a time at a load average of 20 to 35 (`bmx_att_seq` 392 s, the rings 333 and 336 s); `bmx_att_out_reset` fails on output unit registers that are not reset (Known issues) | `make formal` |
+| SymbiYosys proofs, 12 tasks (4 unbounded, 8 bounded at 16 to 24 cycles) | every task PASS | 8 of the first 9 PASS, in 1,330 s of task time with two tasks at a time at a load average of 20 to 35 (`bmx_att_seq` 392 s, the rings 333 and 336 s); `bmx_att_out_reset` fails on output unit registers that are not reset (Known issues). The walker's 3 later tasks PASS when run on their own (`bmx_att_walk_addr` 143 s, `bmx_att_walk_order_prove` 9 s, `bmx_att_walk_order_own` 104 s); the whole target has not been run with them | `make formal` |
 
 ## Known issues
 
@@ -320,10 +320,16 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   word then moves down the output pipeline. The proof `bmx_att_out_reset`
   fails on it and stands in `dv/formal/bmx_att_known.list`.
 - The attention engine's proofs of the output unit and the walker are bounded
-  (20 and 16 cycles), because abc pdr did not converge on them in 15 minutes.
-  The walker's proof covers the ring side of `bmx_att_walk_kv` only, not the
-  memory addresses of the rows, the 4 KB split or the append holds, and must
-  be redone on the split walker.
+  (20 cycles for the output unit, 16 for the walker's rings and row
+  addresses, 24 for the hold of a block on its own job's appends), because
+  abc pdr did not converge on them. The walker's bounded tasks reach only the
+  first requests of a job. The fence inside the walker is proved unbounded
+  for two jobs. The hold of K and V reads on earlier jobs' appends has no
+  proof in `make formal`, because abc pdr proved it in one 15-minute run and
+  did not decide it in another of 13 minutes, so it rests on the walker's
+  checker. The 4 KB split is made in the AXI
+  master, whose proof does not cover it, and its checker asserts only that
+  no read burst crosses a 4 KB boundary.
 - No line, branch or cover point coverage of the attention RTL is reported
   (the softmax and value unit benches write theirs to
   `att_coverage.*.dat`, which `make coverage` leaves out), it has no
