@@ -322,7 +322,8 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 - The attention engine's proofs of the output unit and the walker are bounded
   (20 cycles for the output unit, 16 for the walker's rings and row
   addresses, 24 for the hold of a block on its own job's appends), because
-  abc pdr did not converge on them. The walker's bounded tasks reach only the
+  abc pdr did not converge on them (it was not tried on the row addresses).
+  The walker's bounded tasks reach only the
   first requests of a job. The fence inside the walker is proved unbounded
   for two jobs. The hold of K and V reads on earlier jobs' appends has no
   proof in `make formal`, because abc pdr proved it in one 15-minute run and
