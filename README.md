@@ -285,7 +285,7 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 | Attention cover points (checker cover statements and covergroup bins) | every one hit | 159 of 190 (missed, and the report names each point not hit) | `make coverage` (report step) |
 | Attention mutants, 30 rows, on the attention RTL as drawn | every one killed or proved equivalent, at most two waived | 20 killed, 9 survived (rows 7, 16, 18, 20, 22, 25, 26, 27, 30), 1 not decided (Mutation testing) | `make mutants` (`scripts/mutant_run.py --bench att`) |
 | Ordering model, three jobs on one page, 864 job shapes | no error, no deadlock, within 5 minutes | 2,478,012 states, no error, liveness holds, in 82 s; finds the deadlock of review case A2 with the last-V rule removed | `make model` |
-| SymbiYosys proofs, 9 tasks (3 unbounded, 6 bounded at 16 to 20 cycles) | every task PASS | 8 of 9 PASS, in 1,330 s of task time with two tasks at a time at a load average of 20 to 35 (`bmx_att_seq` 392 s, the rings 333 and 336 s); `bmx_att_out_reset` fails on output unit registers that are not reset (Known issues) | `make formal` |
+| SymbiYosys proofs, 12 tasks (4 unbounded, 8 bounded at 16 to 24 cycles) | every task PASS | 8 of the first 9 PASS, in 1,330 s of task time with two tasks at a time at a load average of 20 to 35 (`bmx_att_seq` 392 s, the rings 333 and 336 s); `bmx_att_out_reset` fails on output unit registers that are not reset (Known issues). The walker's 3 later tasks PASS when run on their own (`bmx_att_walk_addr` 143 s, `bmx_att_walk_order_prove` 9 s, `bmx_att_walk_order_own` 104 s); the whole target has not been run with them | `make formal` |
 
 ## Known issues
 
@@ -377,10 +377,17 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   With more requests interleaved it rests on the unit's bound checker and its
   runs.
 - The attention engine's proofs of the output unit and the walker are bounded
-  (20 and 16 cycles), because abc pdr did not converge on them in 15 minutes.
-  The walker's proof covers the ring side of `bmx_att_walk_kv` only, not the
-  memory addresses of the rows, the 4 KB split or the append holds, and must
-  be redone on the split walker.
+  (20 cycles for the output unit, 16 for the walker's rings and row
+  addresses, 24 for the hold of a block on its own job's appends), because
+  abc pdr did not converge on them (it was not tried on the row addresses).
+  The walker's bounded tasks reach only the
+  first requests of a job. The fence inside the walker is proved unbounded
+  for two jobs. The hold of K and V reads on earlier jobs' appends has no
+  proof in `make formal`, because abc pdr proved it in one 15-minute run and
+  did not decide it in another of 13 minutes, so it rests on the walker's
+  checker. The 4 KB split is made in the AXI
+  master, whose proof does not cover it, and its checker asserts only that
+  no read burst crosses a 4 KB boundary.
 - 31 of the attention engine's 190 cover points are not hit by its regression
   and long lists, so `make coverage` fails unless `ATT_COVERAGE_STRICT=0`.
   20 of its 30 mutants were killed and 9 survived (rows 7, 16, 18, 20, 22,
