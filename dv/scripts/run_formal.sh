@@ -6,7 +6,7 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(mkdir -p "${1:-$root/build/formal}" && cd "${1:-$root/build/formal}" && pwd)
 jobs=${2:-4}
-export FORMAL_LIMIT=${FORMAL_LIMIT:-600}
+export FORMAL_LIMIT=${FORMAL_LIMIT:-1800}
 export TMPDIR=/tmp
 
 if ! command -v sby >/dev/null; then

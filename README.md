@@ -265,7 +265,7 @@ write.
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 127,321 states (41,811 of them cycle states), no error, progress holds as a liveness property, in 51 s (`make model` 92 s in all) at a load average of 12 | `make model` |
 | Full-size synthesis before placement, slow corner, 2,222 ps | finishes and is timed at full size | 2,641,641 cells, 97 macros; worst setup slack −498 ps on 20 endpoints from input ports, +995 ps in the array | `make synth` |
 | Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | host +162, sequencer +180, address generators +193, AXI master +249, scratchpad +168, epilogue +169, one row unit +589, 8 row units +185, 4 × 4 array +753 ps | `make place UNIT=<unit>` |
-| Routed unit: router violations, and worst setup and hold slack at the slow (WC) and fast (BC) corners after routing | 0 violations, every slack ≥ 0 ps | under the earlier port budget: sequencer setup +50 (WC) and +600 (BC), hold +32 and +5; one row unit setup +375 and +751, hold +23 and +6; 4 × 4 array setup +735 and +912, hold +61 and +21; all with 0 router violations; under the current port budget: sequencer setup +165 (WC) and +674 (BC), hold +38 and +17, 0 router, slew, capacitance and fanout violations, reset check and `int8_32` pass; other units not yet routed under it (Physical design and timing, Routing results) | `make pnr UNIT=<unit>` |
+| Routed unit: router violations, and worst setup and hold slack at the slow (WC) and fast (BC) corners after routing | 0 violations, every slack ≥ 0 ps | sequencer setup +165 (WC) and +674 (BC), hold +38 and +17; one row unit setup +581 and +865, hold +39 and +5; both with 0 router, slew, capacitance and fanout violations, reset check and `int8_32` pass; the other seven units not yet routed (Physical design and timing, Routing results) | `make pnr UNIT=<unit>` |
 
 ### Attention engine
 
@@ -310,18 +310,16 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   whose slew OpenSTA passes on. These figures are not the timing result,
   which is the placed figure of each unit (Physical design and timing,
   Full-size synthesis).
-- Release 1.0 waits for `make pnr` on every unit. Under the earlier port
-  budget (delays from the ideal clock edge) the sequencer, one row unit and
-  the 4 × 4 array routed with every slack met, but the eight row units failed
-  clock tree synthesis: every input path needed the whole clock tree of hold
-  delay and the hold repair stopped at its buffer limit. The SDC now times
-  the ports against the clock at one of the unit's own flops. Under it the
-  sequencer passes every check, and the other units have not been routed to
-  the end yet (the address generators' detailed routing was killed for
-  memory). The AXI master, the scratchpad and the epilogue have not been
-  routed at all. The routed 4 × 4 array and eight
-  row units cannot replace their units in the full-size top-level testbench,
-  so their netlist test still needs a unit-level bench.
+- Release 1.0 waits for `make pnr` on every unit. The sequencer and one
+  row unit pass every check (Physical design and timing, Routing results).
+  The host and the address generators passed global routing (WC setup
+  +90 ps and +178 ps) and were stopped in detailed routing for memory, the
+  4 × 4 array passed global routing (+685 ps) and was stopped in its first
+  detailed routing iteration, the eight row units were stopped in placement,
+  and the AXI master, the scratchpad and the epilogue have not been routed
+  under the current port budget. The routed 4 × 4 array and eight row units
+  run in their unit testbenches at the laid-out size, because they cannot
+  replace their units in the full-size top.
 - The sequencer, the AXI master and the drain are proved only to a bounded
   depth (20 cycles, 12 for reads and 10 for writes, and 14), because abc pdr
   did not converge on them. The AXI write proof leaves out dropped bursts
