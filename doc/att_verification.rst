@@ -57,7 +57,10 @@ normal FP32, so that block sums and accumulators overflow and results fall
 into the subnormal range. The bound is loose (it charges every Q and K
 element a whole unit of truncation), so the bit-exact scoreboard is the
 check that finds small errors. The largest error seen in the regression is
-0.32 of the bound.
+0.32 of the bound. A row with a score whose truncation error reaches across
+the FP32 limit (Q and K elements near the largest BF16 value beside small
+ones) may overflow in one evaluation and not the other, so the script leaves
+that row to the bit-exact check and counts it.
 
 A test can also write a file ``merge_<n>.txt`` into its dump folder that
 names one normalized job over a whole slice and partial jobs over pieces of

@@ -106,10 +106,11 @@ two append jobs must overlap, ``att_a1`` for positions outside the slice,
 the page span, and ``att_random`` for faults that only special values or the
 FP8 caches reach. A hang is caught sooner by ``att_order_earlier_append``,
 which waits 300,000 cycles for a completion, than by the other tests, which
-wait up to 2,000,000 cycles. The attention testbench has no idle watchdog,
-and the unoptimized build simulates about 2,200 cycles per CPU second, so a
-hang costs about 140 s of CPU time in the ordering test and about 900 s in
-the others.
+wait up to 2,000,000 cycles. Rows that survived their first test name the
+test that killed them: ``att_single_fp32_r8`` and ``att_random`` for Q rows
+of different exponents, ``att_special_tiny`` and ``att_special_nan_inf`` for
+zeros, infinities and NaNs, ``att_random_append`` for two contexts open
+together, and ``att_o_high`` for O rows across a 2^37-byte boundary.
 
 Running
 -------
@@ -124,10 +125,10 @@ tests run with the seed of their line in ``dv/tests/cases/regress.list`` or
 with the shipped one, with the ``sat`` strategy at depth 5, and counts as
 equivalent only if every partition is proved.
 
-An attention row runs its test with ``BENCH=att`` and the seed of its first
-line in ``att_regress.list`` or ``att_long.list``. It takes no watchdog
-plusargs, because each attention test sets its own cycle limit, and the
-attention testbench has no idle watchdog.
+An attention row runs its test with ``BENCH=att``, the seed of its first
+line in ``att_regress.list`` or ``att_long.list`` and ``+IDLE_CYCLES=20000``,
+the idle watchdog that both testbenches share, which ends a hung mutant after
+20,000 cycles without a transfer on either port.
 
 The old text locates the line. Where the line number no longer holds that
 text, the one line whose text matches with white space ignored is used, so a
@@ -352,19 +353,22 @@ Attention engine results
 ------------------------
 
 The attention rows were run with ``scripts/mutant_run.py --bench att`` on the
-attention RTL as it stood when the table was drawn, three rows at a time on a
-shared machine, so the times printed per row are not those of a quiet run.
-Attention RTL and tests that are still being added can change these results.
+attention RTL as it stands, after the softmax split, the paired output reads
+and the score unit's zero flags, three rows at a time on a shared machine, so
+the times printed per row are not those of a quiet run. Rows whose line moved
+in a split or a fold name the line's new file: rows 6, 19, 21 and 24 the
+softmax unit's collection stage, row 11 the failure sequence that the two
+sequencers share, and row 28 the FP32 rounding shared with the row accumulate
+units, whose line keeps the same fault on the renamed shift.
 
-Rows 3, 5, 11 and 12 first named ``att_single_fp32_r1``. None of them
-finished in that test's 2,000,000-cycle completion wait. Row 3 was stopped by
-the 3,000 s wall-clock limit, an error, and rows 5, 11 and 12 were stopped by
-hand after 4 to 6.5 minutes of CPU time, where a passing run of that test
-takes about 2 s. They hang the engine, so they and rows 8 and 10, which had
-not yet run, now name ``att_order_earlier_append``, and the results below are
-from that test. Row 11 was built twice with it, and both times the
-compiler was stopped for lack of memory on the shared machine, so it is not
-decided.
+29 rows are killed and row 30 is waived. Row 30 drops the one-byte
+correction from one of the three operands of the carry-save sum that forms a
+page's span less one byte, which feeds the check of a page address against
+2^48. ``att_error_page`` puts a K and a V page that end exactly at 2^48 and
+pages one stride beyond it, and the mutant passes it. Which page span and
+stride would make the changed operand reach the 2^48 comparison has not been
+worked out, and no test for it is written, so the row is waived with that
+reason.
 
 .. list-table::
    :header-rows: 1
@@ -400,7 +404,7 @@ decided.
    * - 7
      - qk
      - Q buffer read condition inverted (``bmx_att_qk_qbuf.v``)
-     - survived, ``att_single_fp32_r1``
+     - killed, ``att_random``
    * - 8
      - qk
      - Q fill start condition inverted (``bmx_att_qk_issue.v``)
@@ -416,7 +420,7 @@ decided.
    * - 11
      - seq
      - abort condition inverted (``bmx_att_seq.v``)
-     - not decided (the compiler was stopped for lack of memory on the shared machine), ``att_order_earlier_append``
+     - killed, ``att_order_earlier_append``
    * - 12
      - out
      - reciprocal round step == to != (``bmx_att_out_rcp.v``)
@@ -436,7 +440,7 @@ decided.
    * - 16
      - kv
      - zero flag taken at exponent field 1 (``bmx_att_kv_decode.v``)
-     - survived, ``att_random``
+     - killed, ``att_special_tiny``
    * - 17
      - kv
      - ring bank write data arms swapped (``bmx_att_kv_ring.v``)
@@ -444,7 +448,7 @@ decided.
    * - 18
      - out
      - high O address base arms swapped (``bmx_att_out_addr.v``)
-     - survived, ``att_single_fp32_r16``
+     - killed, ``att_o_high``
    * - 19
      - softmax
      - zero probability flag stuck at 1 (``bmx_att_softmax.v``)
@@ -452,7 +456,7 @@ decided.
    * - 20
      - kv
      - BF16 zero fraction stuck at 0 (``bmx_att_kv_decode.v``)
-     - survived, ``att_random``
+     - killed, ``att_special_tiny``
    * - 21
      - softmax
      - running maximum update condition inverted (``bmx_att_softmax.v``)
@@ -460,7 +464,7 @@ decided.
    * - 22
      - pv
      - NaN of the running sum || to && (``bmx_att_pv_mac.v``)
-     - survived, ``att_random``
+     - killed, ``att_special_nan_inf``
    * - 23
      - kv
      - V mask of positions outside the slice stuck at 0 (``bmx_att_kv.v``)
@@ -472,18 +476,18 @@ decided.
    * - 25
      - out
      - append context tag == to != (``bmx_att_out.v``)
-     - survived, ``att_append``
+     - killed, ``att_random_append``
    * - 26
      - qk
      - K infinity || to && (``bmx_att_qk_lane.v``)
-     - survived, ``att_random``
+     - killed, ``att_special_tiny``
    * - 27
      - qk
      - Q fill end row == to != (``bmx_att_qk_issue.v``)
-     - survived, ``att_single_fp32_r1``
+     - killed, ``att_single_fp32_r8``
    * - 28
      - qk
-     - subnormal score shift arms swapped (``bmx_att_qk_round.v``)
+     - subnormal score shift arms swapped (``bmx_fp32_round.v``)
      - killed, ``att_random``
    * - 29
      - qk
@@ -492,31 +496,5 @@ decided.
    * - 30
      - walk
      - page span term off by one (``bmx_att_walk_job.v``)
-     - survived, ``att_pages``
+     - waived (reason above), ``att_error_page`` passes with it
 
-The survivors and what each needs are listed below. None was run against
-another test.
-
-- Row 7 registers the Q buffer's output in the cycles without a read. With
-  R = 1 the read address does not change between those cycles and the read,
-  so the registered value is the same. A test with R > 1 or two Q passes
-  (``att_single_fp32_r8``) is expected to kill it.
-- Row 16 marks an element with exponent field 1 as zero instead of one with
-  field 0. The flag feeds only the ordering fault that the value unit's
-  checker watches, so only a block whose every element is zero tells the two
-  apart. It needs a job with an all-zero K or V block in the slice.
-- Rows 20, 22 and 26 need special values that ``att_random`` seed 11 did not
-  place where they matter: row 20 an infinite element in a BF16 cache, which
-  it decodes as NaN, row 22 a NaN in V, and row 26 an infinite K element.
-  Directed jobs with those values are needed.
-- Row 18 swaps the high halves of the O address base at a head wrap. They
-  differ only when the O rows of one job cross a 2^37-byte boundary, which no
-  test places.
-- Row 25 picks the append context whose tag differs from the open job's. It
-  changes the result only when two append jobs with different T or append
-  sizes are in the two contexts at once.
-- Row 27 ends the Q fill after its first row. With R = 1 that row is the only
-  one, so ``att_single_fp32_r8`` is expected to kill it.
-- Row 30 changes one term of the page span, which only feeds the check of a
-  page address past 2^48 (code 0x16). That check is not yet tested at the top
-  level (Known issues).

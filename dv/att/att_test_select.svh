@@ -17,6 +17,7 @@ class att_test_select;
       "att_pages": t = att_test_pages::new(e, name);
       "att_a1": t = att_test_a1::new(e, name);
       "att_special_tiny": t = att_test_special_tiny::new(e, name);
+      "att_o_high": t = att_test_o_high::new(e, name);
       "att_random": t = att_test_random::new(e, name, 4, 6, 200);
       "att_random_append": t = att_test_random::new(e, name, 4, 6, 200, 1);
       "att_random_long": t = att_test_random::new(e, name, 12, 8, 1000);

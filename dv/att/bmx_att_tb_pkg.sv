@@ -24,6 +24,7 @@ package bmx_att_tb_pkg;
   `include "att_test_pages.svh"
   `include "att_test_a1.svh"
   `include "att_test_special_tiny.svh"
+  `include "att_test_o_high.svh"
   `include "att_test_random.svh"
   `include "att_test_merge.svh"
   `include "att_test_shapes.svh"

@@ -153,8 +153,8 @@ def read_outputs(job, memory):
 
 
 worst = [0.0]
-counts = {"finite rows": 0, "NaN rows": 0, "unseen rows": 0, "infinite elements": 0,
-          "NaN elements": 0, "elements that may overflow": 0, "subnormal elements": 0}
+counts = {"finite rows": 0, "NaN rows": 0, "unseen rows": 0, "rows left to the bit-exact check": 0,
+          "infinite elements": 0, "NaN elements": 0, "elements that may overflow": 0, "subnormal elements": 0}
 
 
 def evaluate(job, q_codes, k_codes, v_codes, rises_floor=False):
@@ -190,6 +190,24 @@ def evaluate(job, q_codes, k_codes, v_codes, rises_floor=False):
                 results.append(dict(kind="unseen"))
                 continue
             sv = s[seen]
+            # a score whose block floating point error reaches across the
+            # FP32 limit may overflow in either evaluation, so its row's class
+            # is left to the bit-exact check
+            inputs_finite = np.isfinite(q[r]).all() & np.isfinite(k).all(axis=1)
+            exact = np.where(inputs_finite[:, None], q[r][None, :] * np.where(np.isfinite(k), k, 0.0),
+                             0.0).sum(axis=1)
+            error1 = (np.abs(q[r]).sum() * np.exp2(xk - 14.0) +
+                      np.where(np.isfinite(k), np.abs(k), 0.0).sum(axis=1) * np.exp2(xq[r] - 14.0))
+            reach1 = np.abs(exact) + error1
+            reach = np.abs(exact * scale) + abs(scale) * error1
+            straddle = seen & inputs_finite & (((reach1 >= FP32_OVERFLOW) &
+                                                (np.abs(exact) - error1 < FP32_OVERFLOW)) |
+                                               ((reach >= FP32_OVERFLOW) &
+                                                (np.abs(exact * scale) - abs(scale) * error1 <
+                                                 FP32_OVERFLOW)))
+            if straddle.any() and not np.isnan(sv).any():
+                results.append(dict(kind="undecided"))
+                continue
             if np.isnan(sv).any() or (sv == np.inf).any() or (sv == -np.inf).all():
                 results.append(dict(kind="nan"))
                 continue
@@ -306,6 +324,9 @@ def check_job(path):
                 fail(f"row {r} sees no position and O is not +0")
             if stats is not None and (stats[r, 0] != FP32_NEG_INF or stats[r, 1] != 0):
                 fail(f"row {r} sees no position and its statistics are {stats[r, 0]:#x} {stats[r, 1]:#x}")
+            continue
+        if result["kind"] == "undecided":
+            counts["rows left to the bit-exact check"] += 1
             continue
         if result["kind"] == "nan":
             counts["NaN rows"] += 1

@@ -281,9 +281,9 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 | Decode, L = 4,096, R = 8, D = 128, BF16 cache | | 98.1% | `make test-att-perf` (`att_decode_bf16_perf`) |
 | Decode, L = 4,096, R = 8, D = 64, E4M3, P = 16, vLLM layout with eight heads in each token slot (2-beat rows), review case A6 | | 93.4% | `make test-att-perf` (`att_vllm_d64_perf`) |
 | L = 64, R = 8, D = 128, E4M3, BF16 out, to irq | ≤ 1,800 cycles | 1,901 cycles (missed) | `make test` (`att_latency`, known-issues list) |
-| Line and branch coverage of `rtl/bmx_att_*.v`, every unit (exp2 and reciprocal table entries excluded), from the 29 runs of the regression and long lists | ≥ 90% each | lowest unit: output, 98.3% of lines, 96.3% of branches; total 99.6% and 98.5% | `make coverage` (report step) |
-| Attention cover points (checker cover statements and covergroup bins) | every one hit | 159 of 190 (missed, and the report names each point not hit) | `make coverage` (report step) |
-| Attention mutants, 30 rows, on the attention RTL as drawn | every one killed or proved equivalent, at most two waived | 20 killed, 9 survived (rows 7, 16, 18, 20, 22, 25, 26, 27, 30), 1 not decided (Mutation testing) | `make mutants` (`scripts/mutant_run.py --bench att`) |
+| Line and branch coverage of `rtl/bmx_att_*.v`, every unit (exp2 and reciprocal table entries excluded), from the regression and long lists | ≥ 90% each | lowest unit: output, 98.8% of lines, 97.1% of branches; total 99.8% and 99.3% | `make coverage` |
+| Attention cover points (checker cover statements and covergroup bins) | every one hit | 239 of 249 (missed, Known issues) | `make coverage` |
+| Attention mutants, 30 rows | every one killed or proved equivalent, at most two waived | 29 killed, 1 waived (row 30, reason on the mutants page) | `make mutants` |
 | Ordering model, three jobs on one page, 864 job shapes | no error, no deadlock, within 5 minutes | 2,478,012 states, no error, liveness holds, in 82 s; finds the deadlock of review case A2 with the last-V rule removed | `make model` |
 | SymbiYosys proofs, 12 tasks (4 unbounded, 8 bounded at 16 to 24 cycles) | every task PASS | 8 of the first 9 PASS, in 1,330 s of task time with two tasks at a time at a load average of 20 to 35 (`bmx_att_seq` 392 s, the rings 333 and 336 s); `bmx_att_out_reset` fails on output unit registers that are not reset (Known issues). The walker's 3 later tasks PASS when run on their own (`bmx_att_walk_addr` 143 s, `bmx_att_walk_order_prove` 9 s, `bmx_att_walk_order_own` 104 s); the whole target has not been run with them | `make formal` |
 
@@ -386,8 +386,18 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   checker. The 4 KB split is made in the AXI
   master, whose proof does not cover it, and its checker asserts only that
   no read burst crosses a 4 KB boundary.
-- 31 of the attention engine's 190 cover points are not hit by its regression
-  and long lists, so `make coverage` fails unless `ATT_COVERAGE_STRICT=0`.
-  20 of its 30 mutants were killed and 9 survived (rows 7, 16, 18, 20, 22,
-  25, 26, 27, 30), and row 11 is not yet decided (Mutation testing). Its
-  units have not been synthesized or placed.
+- 10 of the attention engine's 249 cover points are not hit by its
+  regression and long lists: the K read error bin of the error covergroup,
+  and checker covers of the KV buffer (a beat committed at its last allowed
+  cycle, a read forwarded from the write pool of either ring, three beats in
+  either pool), of the output unit (a dropped write and a drop opened) and
+  of the sequencer (four tags in use, two errors in one cycle). CI therefore
+  runs `make coverage` with `ATT_COVERAGE_STRICT=0`, which reports the
+  attention figures without failing on them. Lines and branches meet 90% in
+  every unit.
+- Attention mutant row 30 (the page span's carry-save term) is waived, because
+  no test reaches the case that tells it apart (Mutation testing).
+- Of the attention units only the sequencer has passed `make pnr` (Physical
+  design and timing, Attention units). The others have been neither placed
+  nor routed, and the full attention engine has not been synthesized and
+  timed with `make synth SYNTH_TOP=bmx_att_top`.
