@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang bmx_att_pv.v bmx_att_pv_mac.v bmx_att_pv_acc.v bmx_att_fixed_fp32.v bmx_racc_convert.v bmx_racc_fp_add.v bmx_racc_lzc.v bmx_epi_fp_mul.v bmx_fifo.v bmx_ram_sp.v bmx_att_pv_formal.sv --top bmx_att_pv_formal
+read_slang bmx_att_pv.v bmx_att_pv_mac.v bmx_att_pv_acc.v bmx_att_fixed_fp32.v bmx_racc_convert.v bmx_fp32_round.v bmx_racc_fp_add.v bmx_racc_lzc.v bmx_epi_fp_mul.v bmx_fifo.v bmx_ram_sp.v bmx_att_pv_formal.sv --top bmx_att_pv_formal
 prep -top bmx_att_pv_formal
 flatten
 select -set cone t:$check t:$assert %u t:$assume %u %ci*
@@ -31,6 +31,7 @@ rtl/bmx_att_pv_mac.v
 rtl/bmx_att_pv_acc.v
 rtl/bmx_att_fixed_fp32.v
 rtl/bmx_racc_convert.v
+rtl/bmx_fp32_round.v
 rtl/bmx_racc_fp_add.v
 rtl/bmx_racc_lzc.v
 rtl/bmx_epi_fp_mul.v

@@ -34,7 +34,8 @@ module bmx_att_pv_formal (
     input wire                       accdone_ready,
     input wire                       acc_rd_valid,
     input wire [ `BMX_ATT_CTX_W-1:0] acc_rd_ctx,
-    input wire [`BMX_ATT_ACC_AW-1:0] acc_rd_addr
+    input wire [`BMX_ATT_ACC_AW-1:0] acc_rd_addr,
+    input wire                       acc_rd_pair
 );
 
   localparam SLOTS = `BMX_ATT_SLOTS;
@@ -50,7 +51,7 @@ module bmx_att_pv_formal (
   wire                         p_ready;
   wire                         accdone_valid;
   wire [   `BMX_ATT_CTX_W-1:0] accdone_ctx;
-  wire [      `BMX_DATA_W-1:0] acc_rd_data;
+  wire [    2*`BMX_DATA_W-1:0] acc_rd_data;
   wire                         pv_idle;
 
   bmx_att_pv dut (
@@ -93,6 +94,7 @@ module bmx_att_pv_formal (
       .acc_rd_valid (acc_rd_valid),
       .acc_rd_ctx   (acc_rd_ctx),
       .acc_rd_addr  (acc_rd_addr),
+      .acc_rd_pair  (acc_rd_pair),
       .acc_rd_data  (acc_rd_data),
       .pv_idle      (pv_idle)
   );

@@ -171,7 +171,7 @@ module bmx_att_seq_formal (
   reg [1:0] owed_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || (flush && dut.abort_reg)) begin
+    if (!rst_n || (flush && dut.u_fail.abort_reg)) begin
       owed_reg <= 2'd0;
     end else begin
       owed_reg <= owed_reg + {1'b0, done_good} - {1'b0, rec_ok};
@@ -206,7 +206,7 @@ module bmx_att_seq_formal (
     if (rst_n && !init_reg) begin
       assume ((wr_pending & ~pending_past_reg & odone_reg) == {JOBS{1'b0}});
     end
-    if (rst_n && !init_reg && job_wait_reg && !dut.abort_reg) begin
+    if (rst_n && !init_reg && job_wait_reg && !dut.u_fail.abort_reg) begin
       assume (job_valid && job_desc == job_desc_reg);
     end
   end
