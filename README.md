@@ -11,8 +11,10 @@ completion modules of the host interface and the FP32 arithmetic.
   FP8 (E4M3, E5M2) and MXFP4 operands with INT32 or FP32 accumulation.
 - The attention engine (`bmx_att_top`) computes decode-time attention over a
   paged key-value cache for jobs queued as 128-byte descriptors. It is at
-  version 0.1: its main path runs and meets its read-port targets, and the
-  features listed under Known issues are not yet verified at the top level.
+  version 0.1 (ID register 0x42410001): every feature of its specification
+  is built and tested at the top level and its read-port targets are met,
+  while the latency target, part of its coverage and proofs, and its layout
+  are open (Known issues).
 
 ## Matrix engine
 
