@@ -287,7 +287,7 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 | Attention cover points (checker cover statements and covergroup bins) | every one hit | 239 of 249 (missed, Known issues) | `make coverage` |
 | Attention mutants, 30 rows | every one killed or proved equivalent, at most two waived | 29 killed, 1 waived (row 30, reason on the mutants page) | `make mutants` |
 | Ordering model, three jobs on one page, 864 job shapes | no error, no deadlock, within 5 minutes | 2,478,012 states, no error, liveness holds, in 82 s; finds the deadlock of review case A2 with the last-V rule removed | `make model` |
-| SymbiYosys proofs, 12 tasks (4 unbounded, 8 bounded at 16 to 24 cycles) | every task PASS | 12 of 12 PASS; in one CI run beside the regressions and mutants (load average about 25), `bmx_att_out_gate` took 600 s, the rings 305 and 317 s and `bmx_att_walk_addr` 238 s; `bmx_att_pv` (13 s quiet) and `bmx_att_seq` were rerun alone after their file lists were brought up to date | `make formal` |
+| SymbiYosys proofs, 12 tasks (4 unbounded, 8 bounded at 16 to 24 cycles) | every task PASS | 12 of 12 PASS, in a `make formal` run of both engines (20 of 20) beside a CI run's mutants, the longest `bmx_att_out_gate` 214 s, `bmx_att_seq` and `bmx_att_walk_addr` 103 s each | `make formal` |
 
 ## Known issues
 
