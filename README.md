@@ -208,20 +208,25 @@ the sum over every process of the step.
 | next longest: `att_malformed`, `att_long_*` | 10 to 14 s each | 53 to 69 s |
 | one attention mutant, build (`-O0`, ccache) and test | | 96 to 907 s, the longest for mutants that hang until the 300,000-cycle completion wait |
 
-A hung attention mutant can cost more than its build. The attention
-testbench has no idle watchdog such as the matrix testbench's 20,000 cycles,
-and the unoptimized mutant build simulates about 2,200 cycles per CPU second
-(the regression's `-O1` build about 7,800), so a hang costs about 140 s in
-the 300,000-cycle completion wait of the `att_order_*` tests and about 900 s
-in the 2,000,000-cycle wait of the others. Rows that hang therefore name
-`att_order_earlier_append`. The unit testbenches, `make
+A hung attention mutant could cost more than its build, because the
+unoptimized mutant build simulates about 2,200 cycles per CPU second (the
+regression's `-O1` build about 7,800) and the tests wait up to 2,000,000
+cycles for a completion. Both testbenches now share the idle watchdog, and
+the mutant runner gives every row `+IDLE_CYCLES=20000`, so a hang ends after
+20,000 cycles without a transfer. In the whole run below most attention rows
+took 45 to 73 s each, and the first four, which built at low priority beside
+the regressions with an empty compiler cache, about 680 s. The unit
+testbenches, `make
 formal`, the matrix regression's tests and the matrix mutants were not timed
-for this breakdown, and no whole `.ci/run` was timed after these changes,
-because the shared machine allowed at most three simulations at once. A full
-`.ci/run` before the attention mutants took 2,421 s on a quiet 8-core machine
-(test 1,412 s, mutants 782 s), and 4,496 s on the same machine while three
-layout runs shared it (lint 76 s, elab 121 s, test 2,028 s, coverage 8 s,
-formal 79 s, mutants 2,184 s).
+for this breakdown. A whole `.ci/run` on a clean clone then took 1,556 s on
+this 8-core machine, with one Yosys synthesis run beside it at low
+priority: lint 253 s, elab 277 s, test 903 s, coverage 10 s and formal 602 s,
+all within the 1,556 s of the mutants (60 rows, every one killed or waived).
+Its formal phase failed on two proof file lists that predated the shared
+sequencer and rounding modules. They were fixed after that run, and `make
+formal` alone then passed 20 of 20 tasks. Before the attention mutants a full
+`.ci/run` took 2,421 s on a quiet 8-core machine (test 1,412 s, mutants
+782 s).
 
 Outside CI, `make test-perf` and `make test-att-perf` run the utilization
 and read-port measurements, `make model` runs the three Murphi models
