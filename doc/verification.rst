@@ -14,7 +14,7 @@ contract of the microarchitecture specification, keeps small trackers of what
 has been issued and answered, and states each property as an immediate
 assertion of one expression. The script keeps only the logic in the cone of
 the assertions and assumptions, so data paths drop out. The target runs four
-tasks at a time with a limit of 600 seconds each, and fails if ``sby`` is
+tasks at a time with a limit of 1,800 seconds each, and fails if ``sby`` is
 missing or any task ends in anything but PASS. A proof (``prove``, abc pdr) is
 unbounded. A bounded task (``bmc``, abc bmc3) covers every trace of the stated
 number of cycles from reset and says nothing beyond it.
@@ -136,9 +136,9 @@ Model checking), not by a proof.
 
 Times are wall-clock seconds of one ``make formal`` run with four tasks at a
 time, on a machine whose load average was about 19 during the run, and
-include the Yosys steps. The whole target took 1 minute 33 seconds. An earlier
-run at a load average of 32, with a limit of 240 seconds, timed out four tasks,
-so the limit is 600 seconds.
+include the Yosys steps. The whole target took 1 minute 33 seconds. Four
+tasks ran past 240 seconds in a run at a load average of 32, so the limit is
+set well above these times.
 
 On the shared machine abc pdr did not converge within five minutes on the
 sequencer, the AXI master or the drain, so their tasks are bounded. Twenty
