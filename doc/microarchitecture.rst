@@ -431,12 +431,14 @@ codes.
 
 Outside a group's window every lane carries a zero code, because a cell
 knows a group only by its end marker. The array checker asserts this.
+``arr_a_fmt`` is ignored outside a group's window, because a zero code is a
+zero in every format.
 
 Row i of the array delivers the finished group sum of column j in cycle
-t0 + ``BMX_ARRAY_LAT`` + i + j on ``row_valid[i]``, ``row_sum`` (54 bits per
-row, two's complement at the format's fixed point), ``row_nan``,
-``row_pinf`` and ``row_ninf``. When a flag is set the sum is undefined and is
-ignored by the row units.
+t0 + ``BMX_ARRAY_LAT`` + i + j (``BMX_ARRAY_LAT`` is 40) on ``row_valid[i]``,
+``row_sum`` (54 bits per row, two's complement at the format's fixed point),
+``row_nan``, ``row_pinf`` and ``row_ninf``. When a flag is set the sum is
+undefined and is ignored by the row units.
 
 Group control: scratchpad to row accumulate units
 -------------------------------------------------
