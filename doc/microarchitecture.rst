@@ -39,11 +39,17 @@ may use half the clock period (1,111 ps) on the far side of every port, so the
 unit itself has the other half between a port and its own registers. A path
 from one unit to another therefore fits one period when both units meet the
 budget. A combinational path from an input port to an output port has no time
-left, and is registered in one of the two units. Hold is split at 150 ps, about
-the clock insertion delay of a unit's registers at the fast corner. Data at an
-input port changes no earlier than 150 ps after the clock edge, and data at an
-output port must not change before 150 ps, so a path from one unit to another
-holds when both units meet the split.
+left, and is registered in one of the two units. The reset input is given
+222 ps (10% of the period) outside the unit instead, because it comes straight
+from the SoC's reset synchronizer flop and gates the port valids and readies
+within the cycle. The minimum delay of every input and output is 0 ps.
+
+Every port delay is taken from the clock pin of one of the unit's own flops,
+which stands for the flops of the neighbouring unit. A path from one unit to
+another is then timed like a path between two flops, and holds by the
+launching flop's clock-to-output against the capturing flop's hold time. This
+needs a top-level clock tree with equal insertion delay at the flops of
+neighbouring units. Skew between them is not covered by the budget.
 
 Jobs inside the engine carry a two-bit tag. The sequencer gives each accepted
 job the next tag in turn and reuses a tag only after that job has completed or
