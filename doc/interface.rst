@@ -69,9 +69,11 @@ Reads use ``arid`` 0 to 15. The engine accepts read data of different IDs in
 any order and interleaved beat by beat, and expects the bursts of one ID to
 return in the order they were issued. At most 64 read bursts are outstanding,
 and at most four on one ID. ``rready`` is high whenever the engine is out of
-reset, except for single cycles after a beat that completes two words of one
+reset, except for one cycle after each beat that completes two words of one
 request (the last word of a request that starts at a nonzero byte offset and
-ends inside that beat). It is never low in two consecutive cycles.
+ends inside that beat). That cycle is the second after the beat's handshake,
+or the third when the beat waits behind the second word of an earlier such
+beat. ``rready`` is never low in two consecutive cycles.
 
 Writes use ``awid`` 0, so write responses return in issue order. At most eight
 write bursts are outstanding, completion records included. An address is issued only once every data beat of
