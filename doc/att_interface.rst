@@ -105,6 +105,7 @@ bits 6:0 read as zero.
      - ERROR_INFO
      - RO
      - Bits 15:0 ring index of the failed job, bits 17:16 its AXI response
+       (0 for a malformed descriptor and for code 0x16)
    * - 0x034
      - JOB_COUNT
      - RO
@@ -249,7 +250,8 @@ BF16 values. Output row r is written to O base + g · O head stride + τ · O
 token stride as D FP32 or BF16 values. In partial mode the pair of row r is
 written as two FP32 values, m then l, at statistics base + 8r. Fields that the
 job does not use (statistics base in normalized mode, the new bases and stride
-without append) are not checked and not used.
+without append) are not checked and not used. The reserved bits of those words
+are not checked either.
 
 Validation
 ----------
@@ -568,11 +570,11 @@ Ordering and memory access
        response.
 
 A read held by one of these rules never holds back a read of an earlier job.
-The engine issues every read of job j before the first read of job j + 1, so
-the engine never deadlocks on its own reads. The engine writes exactly the O
-rows, the statistics and the appended rows of each job, each byte once, with
-strobes covering only those bytes, and no other byte outside the completion
-ring.
+It is held before it is issued, so reads of different jobs can reach the port
+in any order and the engine never deadlocks on its own reads. The engine
+writes exactly the O rows, the statistics and the appended rows of each job,
+each byte once, with strobes covering only those bytes, and no other byte
+outside the completion ring.
 
 Errors
 ------
