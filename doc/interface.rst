@@ -105,10 +105,13 @@ Registers
 ---------
 
 Registers are 32 bits wide at 32-bit aligned offsets. Accesses are single
-beats. ``wstrb`` is honoured per byte on RW registers. A read of an unmapped
-offset returns zero with OKAY, and a write to it is ignored with OKAY. A write
-to a register that is writable only while idle is ignored with SLVERR when
-``STATUS.busy`` is set.
+beats. ``wstrb`` is honoured per byte on RW registers. A write is accepted in
+the cycle that completes both its address and its data handshake, and takes
+effect at the end of that cycle, before its response and even while ``bready``
+is low. A read of an unmapped offset returns zero with OKAY. A write to an RO
+register or to an unmapped offset is ignored with OKAY. A write to a register
+that is writable only while idle is ignored with SLVERR when ``STATUS.busy``
+is set.
 
 .. list-table::
    :header-rows: 1
@@ -209,9 +212,9 @@ engine owns the entries from RING_HEAD up to RING_TAIL (exclusive, modulo the
 ring size), so at most 2^n − 1 jobs are queued. Software writes descriptors
 and then writes RING_TAIL. The engine holds up to four fetched descriptors that
 have not yet started, checks each one, and starts the valid ones in ring order.
-Together with the jobs already running, it can read up to eight entries past
-RING_HEAD.
-A descriptor is read after the RING_TAIL write that covers it has completed,
+Together with the jobs already running, and because RING_HEAD moves only when
+a record has its response, entries up to RING_HEAD + 8 can be read. A
+descriptor is read after the RING_TAIL write that covers it has been accepted,
 and it is read exactly once per pass around the ring unless a halt discards it
 (see Errors). Clearing ``CTRL.enable`` stops new fetches, and jobs already
 fetched run to completion.

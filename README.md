@@ -348,7 +348,8 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   record's round trip, which the error rule needs, and for the drain
   pipeline to refill.
 - The descriptor prefetch holds four descriptors besides the four jobs
-  inside, so up to eight entries past RING_HEAD can be read.
+  inside, and RING_HEAD moves only when the head job's record has its
+  response, so entries up to RING_HEAD + 8 can be read.
 - The first and last K step and the first drain word in the latency budget
   of the Microarchitecture page come from two traces taken before the load
   side and the write side were joined. The port handshakes and the total
