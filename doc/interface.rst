@@ -533,7 +533,12 @@ its job.
      - Zero
 
 When a good record has its OKAY write response, RING_HEAD advances past its
-index, JOB_COUNT increments and ``IRQ_STATUS.done`` is set.
+index, JOB_COUNT increments and ``IRQ_STATUS.done`` is set. The three change
+together at the end of the cycle after the response handshake, so a read
+accepted two cycles after the handshake returns the new values. A write that
+clears ``done`` and is accepted in the cycle after the handshake leaves
+``done`` set, because a set and a clear of an IRQ_STATUS bit in the same cycle
+leave it set.
 
 Errors
 ------
