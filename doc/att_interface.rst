@@ -115,7 +115,9 @@ The ring, the completion records (32 bytes at COMP_BASE + 32·index, in ring
 order, after the job's last write response), RING_HEAD, JOB_COUNT, the
 interrupt, the halt and the resume behave exactly as in the matrix engine
 (Interface specification, Descriptor ring, Completions and interrupts,
-Errors). The descriptor at ring index i is at RING_BASE + 128·i.
+Errors). The descriptor at ring index i is at RING_BASE + 128·i. The cycle
+bounds on the halt after a completion record write error hold for the matrix
+engine only, and no such bound is stated for this engine.
 
 Job
 ---

@@ -587,13 +587,17 @@ pipeline. A resume while the engine is not halted is ignored. Because
 ``halted`` is set before the error record is issued, software that sees the
 error record always finds the engine halted.
 
-A completion record write error halts the engine with code 0xFF, ERROR_INFO
-holding the index of that record, once every outstanding transaction has
-finished. Every later job is discarded. RING_HEAD advances past the job whose
-record failed, JOB_COUNT does not change, and the resume restarts at
-RING_HEAD. ``IRQ_STATUS.error`` is set when the halt takes effect. If the
-error record of a halt itself fails, the code becomes 0xFF, and a resume
-written before that failure is dropped, so software must write it again.
+A completion record write error discards every later job and halts the engine
+with code 0xFF, ERROR_INFO holding the index of that record. The halt waits
+until every outstanding transaction has finished and the discarded jobs have
+drained, and a compute command that has started runs to the end of its K panel
+first. A read of STATUS therefore returns ``halted`` no earlier than 11 and no
+later than 367 cycles after the last handshake on the AXI4 master port.
+RING_HEAD advances past the job whose record failed, JOB_COUNT does not
+change, and the resume restarts at RING_HEAD. ``IRQ_STATUS.error`` is set when
+the halt takes effect. If the error record of a halt itself fails, the code
+becomes 0xFF, and a resume written before that failure is dropped, so software
+must write it again.
 
 Targets
 -------
