@@ -50,6 +50,7 @@ package bmx_tb_pkg;
   `include "test_chain.svh"
   `include "test_queue.svh"
   `include "test_early_resume.svh"
+  `include "test_error_record_owed.svh"
   `include "test_blocks.svh"
   `include "test_epilogue_error.svh"
   `include "test_full_queues.svh"

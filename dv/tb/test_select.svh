@@ -56,6 +56,7 @@ class test_select;
       "irq_control": t = test_queue::new(e, name, 1);
       "int8_blocks", "int8_large_sums": t = test_blocks::new(e, name);
       "early_resume": t = test_early_resume::new(e, name);
+      "error_record_owed": t = test_error_record_owed::new(e, name);
       "vector_read_error_slverr": t = test_epilogue_error::new(e, name, 0, 2'b10);
       "vector_read_error_decerr": t = test_epilogue_error::new(e, name, 0, 2'b11);
       "c_input_read_error_slverr": t = test_epilogue_error::new(e, name, 1, 2'b10);
