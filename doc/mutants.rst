@@ -172,7 +172,7 @@ when the sequencer was split into submodules, with the same old and new text.
 Row 31 stays in bmx_epi, on a new line number, after the same split of the
 epilogue. The rows of both units were run again
 (``scripts/mutant_run.py 12 13 14 29 31``). Rows 12, 13, 29 and 31 were killed
-by the tests listed for them, and row 14 stays waived.
+by the tests listed for them.
 Rows 16 and 18 moved with their lines into bmx_fp32_round, the rounding
 pipeline that the row accumulate units and the attention score unit now
 share, with the same old and new text. Both were run again
@@ -181,8 +181,7 @@ share, with the same old and new text. Both were run again
 Rows 13 and 14 moved again with the same old and new text, row 13 into
 bmx_seq_tags and row 14 into bmx_seq_fail, the tag ring and the error
 sequence that the matrix and attention sequencers now share. Row 13 was run
-again (``scripts/mutant_run.py 13 14``) and killed by ``int8_edges``. The
-runner does not run row 14, which stays waived.
+again (``scripts/mutant_run.py 13 14``) and killed by ``int8_edges``.
 
 A top-level mutant test runs with two watchdogs of the testbench: a cycle
 limit of 400,000 cycles, about six times the longest test of the table
@@ -254,8 +253,9 @@ drawn from the same stratum (control, other units).
      - killed (watchdog), ``int8_edges``
    * - 14
      - seq
-     - good record count cleared without a flush (``bmx_seq_fail.v``)
-     - waived (see below)
+     - good record count cleared in every flush and while an abort is held
+       (``bmx_seq_fail.v``)
+     - waived (reason below), ``error_record_owed`` passes with it
    * - 16
      - racc
      - subnormal shift clamp > to >= (``bmx_fp32_round.v``)
@@ -337,17 +337,48 @@ Row 16 is proved equivalent by eqy: at equality both arms of the clamp give
 ``SUB_SHIFT_MAX``. The same eqy set-up reports row 18 of the same module as
 not equivalent, which shows that the proof compares the two designs.
 
-Row 14 is waived because the design never presents the case that tells the
-two lines apart. The mutant turns ``flushing && abort_reg`` into ``||`` in the
-good record count of ``bmx_seq``. The changed count can only differ while
-``abort_reg`` is set, and in those cycles every job is poisoned, so both users
-of the count (the fence of the load walker and the C gate of the drain) are
-already closed by the poison. The flush then clears the count in both
-versions. The mutant passes ``record_write_error``, ``axi_read_error``,
-``descriptor_read_error`` and ``early_resume``. eqy on ``bmx_seq`` cannot
-show it, because the link between ``abort_reg`` and the poison bits is an
-invariant of the whole sequencer, and it reports the partition
-``records_next`` as not proved.
+Row 14 is waived, because in every cycle in which the two lines differ the
+count they change is either zero or of no use to any job. The mutant turns
+``flushing && abort_reg`` into ``flushing || abort_reg`` where
+``bmx_seq_fail`` clears its count of good records that the host still owes,
+which opens the C gate of the drain and the fence of the load walker. With the
+mutant the count is also cleared in a flush without an abort, which follows
+every AXI error on a job's own reads or writes, and in every cycle in which an
+abort is held. Neither changes what a job sees:
+
+- The host takes a done only while no record is in flight, so at most one good
+  record is owed. The AXI master takes a record at once when it is idle and
+  stays busy until the record's response has gone back to the host. The
+  sequencer flushes only after every unit, the AXI master included, has been
+  idle for five cycles, so at a flush without an abort no good record is owed
+  and the count is already zero in both versions. A failed response of the
+  owed record raises an abort instead.
+- From an abort to the flush that ends it, every job inside is poisoned and
+  the host hands over no job. Neither the drain nor the load walker passes a
+  poisoned job through the gate or the fence, and that flush clears the count
+  in both versions.
+
+A SymbiYosys miter of the design's and the mutant's ``bmx_seq_fail``, with
+``bmx_host_comp`` and ``bmx_seq_tags``, proves the following with ``abc pdr``.
+Every other output of the module is the same in both (the done code and
+response whenever a done is offered), no good record is owed at a flush
+without an abort, and the two counts differ only while an abort is held, when
+the sequencer can take no job and every job inside is poisoned. The miter
+offers jobs only while the host hands them over, as the descriptor fetch does,
+and assumes of the AXI master only what the first point states. Every other
+input is free. Its cover run reaches a flush without an abort, counts that
+differ, and a good job after them. That the drain and the load walker hold no
+entry of a job outside these tags rests on the flush, which empties them, and
+is not part of the proof. The miter is not part of ``make formal``. eqy cannot
+prove the row, because the count itself differs while an abort is held, and on
+the same three modules it reports the partition ``records_next`` as not
+proved.
+
+``error_record_owed`` drives the first point at the ports. The first job's
+record response is held 800 cycles, and the second job fails on an A read,
+whose reads have all returned more than 600 cycles before that response. The
+two jobs fetched again after the resume have C input and the fence. The mutant
+passes the test.
 
 Attention engine results
 ------------------------

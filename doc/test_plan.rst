@@ -278,6 +278,11 @@ Tests
        memory, before its response and the interrupt, with 250-cycle
        reads. The resume is taken and the discarded jobs run without a
        second one.
+   * - ``error_record_owed``
+     - SLVERR on an A read of the second job while the first job's record
+       response is held 800 cycles, so every read has returned before that
+       response. The two discarded jobs, one with C input and one with the
+       fence, run after the resume behind the error record.
    * - ``poison_aw_write``, ``poison_aw_read``, ``poison_aw_next_read``,
        ``poison_w_write``, ``poison_w_read``, ``poison_w_next_read``,
        ``poison_sweep``
