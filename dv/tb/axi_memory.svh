@@ -98,6 +98,34 @@ class axi_memory;
   } slow_range_t;
   slow_range_t slow_ranges[$];
 
+  // an error on one beat of one read burst, picked as the burst after skip
+  // others of at least min_beats beats that touch the range; the rest of
+  // that burst waits hold cycles after the error beat while other IDs go on
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;
+    int min_beats;
+    int skip;
+    int beat;
+    bit [1:0] resp;
+    int hold;
+    int bursts_seen;
+    int log_index;
+    bit [3:0] id;
+    longint handshake;
+  } beat_error_t;
+  beat_error_t beat_errors[$];
+
+  // new AR and AW requests as first offered, kept while log_offers is set
+  typedef struct {
+    bit is_write;
+    longint unsigned addr;
+    int beats;
+    longint cycle;
+  } offer_t;
+  bit log_offers = 0;
+  offer_t offer_log[$];
+
   // transaction logs
   typedef struct {
     bit [3:0] id;
@@ -119,6 +147,7 @@ class axi_memory;
     int sent;
     longint ready_cycle;
     int log_index;
+    int beat_error;
   } read_burst_t;
   read_burst_t read_queue[16][$];
   int reads_outstanding;
@@ -242,6 +271,37 @@ class axi_memory;
 
   function void clear_errors();
     error_ranges.delete();
+  endfunction
+
+  function void add_beat_error(longint unsigned low, longint unsigned high, int min_beats, int skip,
+                               int beat, bit [1:0] resp, int hold);
+    beat_error_t fault;
+    fault.low = low;
+    fault.high = high;
+    fault.min_beats = min_beats;
+    fault.skip = skip;
+    fault.beat = beat;
+    fault.resp = resp;
+    fault.hold = hold;
+    fault.bursts_seen = 0;
+    fault.log_index = -1;
+    fault.id = 0;
+    fault.handshake = -1;
+    beat_errors.push_back(fault);
+  endfunction
+
+  function int pick_beat_error(bit [3:0] id, longint unsigned addr, int beats);
+    foreach (beat_errors[i]) begin
+      if (beat_errors[i].log_index < 0 && beats >= beat_errors[i].min_beats &&
+          beat_errors[i].beat < beats && addr <= beat_errors[i].high &&
+          addr + 32 * beats - 1 >= beat_errors[i].low) begin
+        if (beat_errors[i].bursts_seen++ < beat_errors[i].skip) continue;
+        beat_errors[i].log_index = read_log.size() - 1;
+        beat_errors[i].id = id;
+        return i;
+      end
+    end
+    return -1;
   endfunction
 
   // offset is the release cycle minus the grant cycle; skip data bursts go
@@ -495,6 +555,8 @@ class axi_memory;
     payload = {vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst};
     if (ar_waiting && (!vif.arvalid || payload != ar_payload))
       tb_error("arvalid dropped or AR payload changed before arready");
+    if (log_offers && vif.arvalid && !ar_waiting)
+      offer_log.push_back('{0, vif.araddr, vif.arlen + 1, sys.cycle});
     ar_waiting = vif.arvalid && !vif.arready;
     ar_payload = payload;
     if (vif.arvalid && vif.arready) begin
@@ -526,7 +588,8 @@ class axi_memory;
       if (read_queue[vif.arid].size() > 0 &&
           burst.ready_cycle < read_queue[vif.arid][$].ready_cycle)
         burst.ready_cycle = read_queue[vif.arid][$].ready_cycle;
-      burst.log_index = read_log.size() - 1;
+      burst.log_index  = read_log.size() - 1;
+      burst.beat_error = pick_beat_error(vif.arid, vif.araddr, burst.beats);
       read_queue[vif.arid].push_back(burst);
       reads_outstanding++;
       if (reads_outstanding > peak_reads) peak_reads = reads_outstanding;
@@ -534,10 +597,16 @@ class axi_memory;
   endfunction
 
   function void sample_read_data();
+    int fault;
     if (!(beat_presented && vif.rready)) return;
     beat_presented = 0;
     if (held_read && held_presented && presented_id == held_id && error_handshake < 0)
       error_handshake = sys.cycle;
+    fault = read_queue[presented_id][0].beat_error;
+    if (fault >= 0 && read_queue[presented_id][0].sent == beat_errors[fault].beat) begin
+      beat_errors[fault].handshake = sys.cycle;
+      read_queue[presented_id][0].ready_cycle = sys.cycle + beat_errors[fault].hold;
+    end
     read_queue[presented_id][0].sent++;
     if (read_queue[presented_id][0].sent == read_queue[presented_id][0].beats) begin
       read_log[read_queue[presented_id][0].log_index].done_cycle = sys.cycle;
@@ -551,6 +620,8 @@ class axi_memory;
     payload = {vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst};
     if (aw_waiting && (!vif.awvalid || payload != aw_payload))
       tb_error("awvalid dropped or AW payload changed before awready");
+    if (log_offers && vif.awvalid && !aw_waiting)
+      offer_log.push_back('{1, vif.awaddr, vif.awlen + 1, sys.cycle});
     aw_waiting = vif.awvalid && !vif.awready;
     aw_payload = payload;
     if (vif.awvalid && vif.awready) begin
@@ -691,7 +762,9 @@ class axi_memory;
       end
     if (!interleave)
       foreach (read_queue[id])
-      if (read_queue[id].size() > 0 && read_queue[id][0].sent > 0) return id;
+      if (read_queue[id].size() > 0 && read_queue[id][0].sent > 0 &&
+          read_queue[id][0].ready_cycle <= sys.cycle)
+        return id;
     if (reorder) return eligible[$urandom_range(eligible.size()-1)];
     best = eligible[0];
     foreach (eligible[i])
@@ -728,6 +801,11 @@ class axi_memory;
         burst = read_queue[id][0];
         addr  = burst.addr + 32 * burst.sent;
         resp  = error_response(addr, addr + 31, 0);
+        if (burst.beat_error >= 0 && burst.sent == beat_errors[burst.beat_error].beat) begin
+          resp = beat_errors[burst.beat_error].resp;
+          error_hits++;
+          coverage.error_cg.sample(resp, 0, phase_of(addr, 0));
+        end
         if (resp != 0) read_log[burst.log_index].resp = resp;
         if (count_reads)
           for (int i = 0; i < 32; i++) begin

@@ -39,6 +39,7 @@ package bmx_tb_pkg;
   `include "test_latency.svh"
   `include "test_utilization.svh"
   `include "test_axi_error.svh"
+  `include "test_error_early_beat.svh"
   `include "test_reset_traffic.svh"
   `include "test_float.svh"
   `include "test_epilogue.svh"

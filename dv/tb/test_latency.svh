@@ -1,6 +1,9 @@
 class test_latency extends test_base;
-  function new(env e, string name);
+  bit with_unaligned;
+
+  function new(env e, string name, bit with_unaligned = 1);
     super.new(e, name);
+    this.with_unaligned = with_unaligned;
   endfunction
 
   virtual function void configure();
@@ -17,11 +20,15 @@ class test_latency extends test_base;
     longint unaligned;
     e.setup_ring(2);
     timed_job(0, 0, 0, aligned);
-    timed_job(64'h1000_0033, 64'h1100_0032, 64'h1200_000F, unaligned);
-    $display("LATENCY aligned %0d unaligned %0d", aligned, unaligned);
+    if (!with_unaligned) begin
+      $display("LATENCY aligned %0d", aligned);
+    end else begin
+      timed_job(64'h1000_0033, 64'h1100_0032, 64'h1200_000F, unaligned);
+      $display("LATENCY aligned %0d unaligned %0d", aligned, unaligned);
+      if (unaligned > 900)
+        tb_error($sformatf("unaligned latency %0d cycles, target 900", unaligned));
+    end
     if (aligned > 900) tb_error($sformatf("aligned latency %0d cycles, target 900", aligned));
-    if (unaligned > 900)
-      tb_error($sformatf("unaligned latency %0d cycles, target 900", unaligned));
   endtask
 
   // a zero base is left to the builder, which aligns it to 32 bytes
