@@ -98,6 +98,19 @@ class axi_memory;
   } slow_range_t;
   slow_range_t slow_ranges[$];
 
+  // an error on a chosen beat of one read burst, whose later beats are held
+  // back. The first burst that starts in the range and is long enough is
+  // taken.
+  bit beat_error_armed;
+  longint unsigned beat_error_low;
+  longint unsigned beat_error_high;
+  int beat_error_min_beats;
+  int beat_error_beat;
+  bit [1:0] beat_error_resp;
+  int beat_error_hold;
+  int beat_error_log = -1;
+  longint beat_error_cycle = -1;
+
   // transaction logs
   typedef struct {
     bit [3:0] id;
@@ -242,6 +255,23 @@ class axi_memory;
 
   function void clear_errors();
     error_ranges.delete();
+  endfunction
+
+  function void arm_beat_error(longint unsigned low, longint unsigned high, int min_beats,
+                               int beat, bit [1:0] resp, int hold);
+    beat_error_armed = 1;
+    beat_error_low = low;
+    beat_error_high = high;
+    beat_error_min_beats = min_beats;
+    beat_error_beat = beat;
+    beat_error_resp = resp;
+    beat_error_hold = hold;
+    beat_error_log = -1;
+    beat_error_cycle = -1;
+  endfunction
+
+  function void disarm_beat_error();
+    beat_error_armed = 0;
   endfunction
 
   // offset is the release cycle minus the grant cycle; skip data bursts go
@@ -527,6 +557,10 @@ class axi_memory;
           burst.ready_cycle < read_queue[vif.arid][$].ready_cycle)
         burst.ready_cycle = read_queue[vif.arid][$].ready_cycle;
       burst.log_index = read_log.size() - 1;
+      if (beat_error_armed && beat_error_log < 0 && burst.addr >= beat_error_low &&
+          burst.addr <= beat_error_high && burst.beats >= beat_error_min_beats &&
+          burst.beats > beat_error_beat)
+        beat_error_log = burst.log_index;
       read_queue[vif.arid].push_back(burst);
       reads_outstanding++;
       if (reads_outstanding > peak_reads) peak_reads = reads_outstanding;
@@ -539,6 +573,11 @@ class axi_memory;
     if (held_read && held_presented && presented_id == held_id && error_handshake < 0)
       error_handshake = sys.cycle;
     read_queue[presented_id][0].sent++;
+    if (beat_error_armed && read_queue[presented_id][0].log_index == beat_error_log &&
+        read_queue[presented_id][0].sent == beat_error_beat + 1) begin
+      beat_error_cycle = sys.cycle;
+      read_queue[presented_id][0].ready_cycle = sys.cycle + 1 + beat_error_hold;
+    end
     if (read_queue[presented_id][0].sent == read_queue[presented_id][0].beats) begin
       read_log[read_queue[presented_id][0].log_index].done_cycle = sys.cycle;
       void'(read_queue[presented_id].pop_front());
@@ -691,7 +730,9 @@ class axi_memory;
       end
     if (!interleave)
       foreach (read_queue[id])
-      if (read_queue[id].size() > 0 && read_queue[id][0].sent > 0) return id;
+      if (read_queue[id].size() > 0 && read_queue[id][0].sent > 0 &&
+          read_queue[id][0].ready_cycle <= sys.cycle)
+        return id;
     if (reorder) return eligible[$urandom_range(eligible.size()-1)];
     best = eligible[0];
     foreach (eligible[i])
@@ -728,6 +769,11 @@ class axi_memory;
         burst = read_queue[id][0];
         addr  = burst.addr + 32 * burst.sent;
         resp  = error_response(addr, addr + 31, 0);
+        if (beat_error_armed && burst.log_index == beat_error_log &&
+            burst.sent == beat_error_beat) begin
+          resp = beat_error_resp;
+          error_hits++;
+        end
         if (resp != 0) read_log[burst.log_index].resp = resp;
         if (count_reads)
           for (int i = 0; i < 32; i++) begin
