@@ -36,6 +36,8 @@ package bmx_att_tb_pkg;
   `include "att_test_registers.svh"
   `include "att_test_order.svh"
   `include "att_test_errors.svh"
+  `include "att_test_error_early_beat.svh"
+  `include "att_test_position_top.svh"
   `include "att_test_a3.svh"
   `include "att_test_rollback.svh"
   `include "att_test_full.svh"
