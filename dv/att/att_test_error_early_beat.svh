@@ -101,6 +101,7 @@ class att_test_error_early_beat extends att_test_errors;
       longint unsigned ranges[$][2];
       longint last;
       int late;
+      string seen;
       job_ranges(jobs[k], ranges);
       last = -1;
       late = 0;
@@ -126,14 +127,15 @@ class att_test_error_early_beat extends att_test_errors;
         end
       end
       if (late > 0) failures++;
+      if (last < 0) seen = "no request after it";
+      else seen = $sformatf("last request %0d cycles after it", last - error_cycle);
       tb_info($sformatf(
               "REACTION %s: %s job %0d, error beat at cycle %0d, %s, %0d past the bound of %0d",
               round_name,
               k == 0 ? "failed" : "later",
               jobs[k].number,
               error_cycle,
-              last < 0 ? "no request after it" :
-                  $sformatf("last request %0d cycles after it", last - error_cycle),
+              seen,
               late,
               ReactionCycles
               ));

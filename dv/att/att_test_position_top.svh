@@ -30,6 +30,8 @@ class att_test_position_top extends att_test_base;
     e.setup_ring(4);
     for (int f = 0; f < 3; f++) begin
       kv_format_e format;
+      int unsigned heads;
+      bit [2:0] p_code;
       format = kv_format_e'(f);
       if (!slices) begin
         // one block over positions 2^20 - 16 and 2^20 - 15, appends after it
@@ -38,12 +40,13 @@ class att_test_position_top extends att_test_base;
       end
 
       // two blocks, the second one short, in a sequence of 2^20 - 1
-      jobs.push_back(top_job(format, $urandom_range(1, 4), 1, Top - 1, Top - 32, 27,
-                             3'($urandom_range(4)), 0, 0, f == 2));
+      heads  = $urandom_range(1, 4);
+      p_code = 3'($urandom_range(4));
+      jobs.push_back(top_job(format, heads, 1, Top - 1, Top - 32, 27, p_code, 0, 0, f == 2));
 
       // causal rows whose last positions are the top ones
-      jobs.push_back(top_job(format, 1, 16, Top - 1, Top - 48, 47, 3'($urandom_range(4)), f == 1,
-                             1, f == 2));
+      p_code = 3'($urandom_range(4));
+      jobs.push_back(top_job(format, 1, 16, Top - 1, Top - 48, 47, p_code, f == 1, 1, f == 2));
     end
     e.submit(jobs);
     e.wait_done(2_000_000);
