@@ -101,16 +101,22 @@ class att_test_error_early_beat extends att_test_errors;
       longint unsigned ranges[$][2];
       longint last;
       int late;
+      int earlier;
       string seen;
       job_ranges(jobs[k], ranges);
       last = -1;
       late = 0;
+      earlier = 0;
       foreach (requests[i]) begin
         bit owned;
         owned = 0;
         foreach (ranges[r])
         if (requests[i].addr >= ranges[r][0] && requests[i].addr < ranges[r][1]) owned = 1;
-        if (!owned || requests[i].cycle <= error_cycle) continue;
+        if (!owned) continue;
+        if (requests[i].cycle <= error_cycle) begin
+          earlier++;
+          continue;
+        end
         last = requests[i].cycle;
         if (requests[i].cycle - error_cycle > ReactionCycles) begin
           if (late == 0)
@@ -130,10 +136,11 @@ class att_test_error_early_beat extends att_test_errors;
       if (last < 0) seen = "no request after it";
       else seen = $sformatf("last request %0d cycles after it", last - error_cycle);
       tb_info($sformatf(
-              "REACTION %s: %s job %0d, error beat at cycle %0d, %s, %0d past the bound of %0d",
+              "REACTION %s: %s job %0d, %0d requests before the error beat at cycle %0d, %s, %0d past the bound of %0d",
               round_name,
               k == 0 ? "failed" : "later",
               jobs[k].number,
+              earlier,
               error_cycle,
               seen,
               late,
