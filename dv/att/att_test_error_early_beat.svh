@@ -206,11 +206,17 @@ class att_test_error_early_beat extends att_test_errors;
     watching = 1;
     e.ring_doorbell();
     e.wait_done(1_000_000, 1);
-    if (e.memory.beat_error_cycle >= 0) begin
+    if (e.memory.beat_error_cycle < 0)
+      tb_error($sformatf("%s: no burst took the error", round_name));
+    else begin
       longint held_until;
-      held_until = -1;
-      foreach (e.memory.read_log[i])
-      if (i == e.memory.beat_error_log) held_until = e.memory.read_log[i].done_cycle;
+      held_until = e.memory.read_log[e.memory.beat_error_log].done_cycle;
+      if (held_until >= 0 && held_until - e.memory.beat_error_cycle <= 100)
+        tb_error($sformatf(
+                 "%s: the failing burst ended %0d cycles after its error beat",
+                 round_name,
+                 held_until - e.memory.beat_error_cycle
+                 ));
       tb_info($sformatf(
               "%s: error beat at cycle %0d, last beat of its %0d-beat burst at %0d",
               round_name,
@@ -235,8 +241,8 @@ class att_test_error_early_beat extends att_test_errors;
   endtask
 
   virtual task body();
-    string kv;
-    kv = $urandom_range(1) ? "v" : "k";
+    bit v_first;
+    v_first = $urandom_range(1);
     e.setup_ring(3);
     fork
       watch_requests();
@@ -244,8 +250,8 @@ class att_test_error_early_beat extends att_test_errors;
     early_round("q", 2'b10);
     early_round("q", 2'b11);
     // the last block, while the later job may be reading, and one mid-slice
-    early_round(kv, 2'b10, 15);
-    early_round(kv, 2'b11, $urandom_range(4, 12));
+    early_round(v_first ? "v" : "k", 2'b10, 15);
+    early_round(v_first ? "k" : "v", 2'b11, $urandom_range(4, 12));
     tb_info($sformatf("%0d of 4 rounds past the reaction bound", failures));
   endtask
 endclass
