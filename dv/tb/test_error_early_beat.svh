@@ -2,7 +2,7 @@ class test_error_early_beat extends test_base;
   // cycles from the handshake of the error beat to the last new request of
   // the failed job or a later one, the bound of the Interface specification,
   // Errors
-  localparam int REACTION_BOUND = 16;
+  localparam int REACTION_BOUND = 5;
 
   bit [1:0] resp;
   longint unsigned job_low[2][3];
