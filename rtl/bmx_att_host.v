@@ -41,6 +41,8 @@ module bmx_att_host (
     input wire [     `BMX_DEST_W-1:0] rdone_dest,
     input wire [`BMX_DEST_ADDR_W-1:0] rdone_addr,
     input wire [     `BMX_RESP_W-1:0] rdone_resp,
+    input wire                        rerr_valid,
+    input wire [     `BMX_DEST_W-1:0] rerr_dest,
 
     // completion records
     output wire                   rec_valid,
@@ -116,6 +118,8 @@ module bmx_att_host (
       .rdone_dest      (rdone_dest),
       .rdone_addr      (rdone_addr),
       .rdone_resp      (rdone_resp),
+      .rerr_valid      (rerr_valid),
+      .rerr_dest       (rerr_dest),
       .rec_valid       (rec_valid),
       .rec_ready       (rec_ready),
       .rec_addr        (rec_addr),

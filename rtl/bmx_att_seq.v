@@ -36,10 +36,10 @@ module bmx_att_seq (
     output wire [`BMX_ATT_CTX_W-1:0] walk_ctx,
 
     // errors and completion
-    input wire                      rdone_valid,
-    input wire [   `BMX_DEST_W-1:0] rdone_dest,
-    input wire [    `BMX_JOB_W-1:0] rdone_job,
-    input wire [   `BMX_RESP_W-1:0] rdone_resp,
+    input wire                      rerr_valid,
+    input wire [   `BMX_DEST_W-1:0] rerr_dest,
+    input wire [    `BMX_JOB_W-1:0] rerr_job,
+    input wire [   `BMX_RESP_W-1:0] rerr_resp,
     input wire                      perr_valid,
     input wire [    `BMX_JOB_W-1:0] perr_job,
     input wire                      werr_valid,
@@ -130,38 +130,37 @@ module bmx_att_seq (
   wire walk_take = walk_valid && walk_ready;
 
   // error responses by kind and age
-  wire rdone_error = rdone_valid && rdone_resp[`BMX_RESP_ERROR_BIT] &&
-                     (rdone_dest != `BMX_ATT_DEST_DESC) && tag_valid[rdone_job];
+  wire rerr_error = rerr_valid && (rerr_dest != `BMX_ATT_DEST_DESC) && tag_valid[rerr_job];
   wire perr_error = perr_valid && tag_valid[perr_job];
   wire werr_error = werr_valid && tag_valid[werr_job];
-  wire [JOB_W-1:0] rdone_age = rdone_job - head;
+  wire [JOB_W-1:0] rerr_age = rerr_job - head;
   wire [JOB_W-1:0] perr_age = perr_job - head;
   wire [JOB_W-1:0] werr_age = werr_job - head;
 
-  reg [ERR_W-1:0] rdone_code;
+  reg [ERR_W-1:0] rerr_code;
   always @(*) begin
-    case (rdone_dest)
-      `BMX_ATT_DEST_Q:      rdone_code = `BMX_ATT_ERR_Q_READ;
-      `BMX_ATT_DEST_K:      rdone_code = `BMX_ATT_ERR_K_READ;
-      `BMX_ATT_DEST_V:      rdone_code = `BMX_ATT_ERR_V_READ;
-      `BMX_ATT_DEST_APPEND: rdone_code = `BMX_ATT_ERR_APPEND_READ;
-      default:              rdone_code = `BMX_ATT_ERR_TABLE_READ;
+    case (rerr_dest)
+      `BMX_ATT_DEST_Q:      rerr_code = `BMX_ATT_ERR_Q_READ;
+      `BMX_ATT_DEST_K:      rerr_code = `BMX_ATT_ERR_K_READ;
+      `BMX_ATT_DEST_V:      rerr_code = `BMX_ATT_ERR_V_READ;
+      `BMX_ATT_DEST_APPEND: rerr_code = `BMX_ATT_ERR_APPEND_READ;
+      default:              rerr_code = `BMX_ATT_ERR_TABLE_READ;
     endcase
   end
 
   // the oldest error of the cycle, a read before a page error before a write on one tag
-  wire pick_read = rdone_error && (!perr_error || (rdone_age <= perr_age)) &&
-                   (!werr_error || (rdone_age <= werr_age));
+  wire pick_read = rerr_error && (!perr_error || (rerr_age <= perr_age)) &&
+                   (!werr_error || (rerr_age <= werr_age));
   wire pick_page = !pick_read && perr_error && (!werr_error || (perr_age <= werr_age));
-  wire error_any = rdone_error || perr_error || werr_error;
-  wire [JOB_W-1:0] error_job = pick_read ? rdone_job : pick_page ? perr_job : werr_job;
-  wire [ERR_W-1:0] error_code = pick_read ? rdone_code : pick_page ? `BMX_ATT_ERR_PAGE : werr_code;
-  wire [RESP_W-1:0] error_resp = pick_read ? rdone_resp : pick_page ? `BMX_RESP_OKAY : werr_resp;
+  wire error_any = rerr_error || perr_error || werr_error;
+  wire [JOB_W-1:0] error_job = pick_read ? rerr_job : pick_page ? perr_job : werr_job;
+  wire [ERR_W-1:0] error_code = pick_read ? rerr_code : pick_page ? `BMX_ATT_ERR_PAGE : werr_code;
+  wire [RESP_W-1:0] error_resp = pick_read ? rerr_resp : pick_page ? `BMX_RESP_OKAY : werr_resp;
 
   // completion of the head job
   wire [SETTLE-1:0] head_pending = pending_reg[head];
   wire head_settled = !wr_pending[head] && (head_pending == {SETTLE{1'b0}});
-  wire head_error = (rdone_error && (rdone_job == head)) ||
+  wire head_error = (rerr_error && (rerr_job == head)) ||
                     (perr_error && (perr_job == head)) || (werr_error && (werr_job == head));
   wire head_done = tag_odone_reg[head] && head_settled && !head_error;
 

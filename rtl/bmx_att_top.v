@@ -131,6 +131,10 @@ module bmx_att_top (
   wire [               `BMX_DEST_ADDR_W-1:0] rdone_addr;
   wire [                     `BMX_JOB_W-1:0] rdone_job;
   wire [                    `BMX_RESP_W-1:0] rdone_resp;
+  wire                                       rerr_valid;
+  wire [                    `BMX_DEST_W-1:0] rerr_dest;
+  wire [                     `BMX_JOB_W-1:0] rerr_job;
+  wire [                    `BMX_RESP_W-1:0] rerr_resp;
 
   // writes and records
   wire                                       wq_valid;
@@ -288,6 +292,8 @@ module bmx_att_top (
       .rdone_dest    (rdone_dest),
       .rdone_addr    (rdone_addr),
       .rdone_resp    (rdone_resp),
+      .rerr_valid    (rerr_valid),
+      .rerr_dest     (rerr_dest),
       .rec_valid     (rec_valid),
       .rec_ready     (rec_ready),
       .rec_addr      (rec_addr),
@@ -334,10 +340,10 @@ module bmx_att_top (
       .walk_valid    (walk_valid),
       .walk_ready    (walk_ready),
       .walk_ctx      (walk_ctx),
-      .rdone_valid   (rdone_valid),
-      .rdone_dest    (rdone_dest),
-      .rdone_job     (rdone_job),
-      .rdone_resp    (rdone_resp),
+      .rerr_valid    (rerr_valid),
+      .rerr_dest     (rerr_dest),
+      .rerr_job      (rerr_job),
+      .rerr_resp     (rerr_resp),
       .perr_valid    (perr_valid),
       .perr_job      (perr_job),
       .werr_valid    (werr_valid),
@@ -481,6 +487,10 @@ module bmx_att_top (
       .rdone_addr    (rdone_addr),
       .rdone_job     (rdone_job),
       .rdone_resp    (rdone_resp),
+      .rerr_valid    (rerr_valid),
+      .rerr_dest     (rerr_dest),
+      .rerr_job      (rerr_job),
+      .rerr_resp     (rerr_resp),
       .wq_valid      (wq_valid),
       .wq_ready      (wq_ready),
       .wq_addr       (wq_addr),

@@ -70,6 +70,10 @@ module bmx_axi #(
     output wire [`BMX_DEST_ADDR_W-1:0] rdone_addr,
     output wire [      `BMX_JOB_W-1:0] rdone_job,
     output wire [     `BMX_RESP_W-1:0] rdone_resp,
+    output wire                        rerr_valid,
+    output wire [     `BMX_DEST_W-1:0] rerr_dest,
+    output wire [      `BMX_JOB_W-1:0] rerr_job,
+    output wire [     `BMX_RESP_W-1:0] rerr_resp,
 
     // writes
     input  wire                        wq_valid,
@@ -100,7 +104,8 @@ module bmx_axi #(
   localparam IDS = `BMX_RD_IDS;
 
   // poison through a register, because it fans out to every read ID and
-  // slot. A request that meets it one cycle late is truncated like any other.
+  // slot. A request that meets it one cycle late is truncated like any other,
+  // and a write burst that meets it at the header queue head is dropped.
   reg [`BMX_JOBS-1:0] poison_reg;
 
   always @(posedge clk) begin
@@ -209,6 +214,10 @@ module bmx_axi #(
       .rdone_addr   (rdone_addr),
       .rdone_job    (rdone_job),
       .rdone_resp   (rdone_resp),
+      .rerr_valid   (rerr_valid),
+      .rerr_dest    (rerr_dest),
+      .rerr_job     (rerr_job),
+      .rerr_resp    (rerr_resp),
       .data_idle    (data_idle)
   );
 
@@ -247,6 +256,7 @@ module bmx_axi #(
       .rec_data      (rec_data),
       .rec_done_valid(rec_done_valid),
       .rec_done_resp (rec_done_resp),
+      .poison        (poison_reg),
       .write_idle    (write_idle)
   );
 

@@ -47,6 +47,12 @@ module bmx_axi_rd_data #(
     output wire [      `BMX_JOB_W-1:0] rdone_job,
     output wire [     `BMX_RESP_W-1:0] rdone_resp,
 
+    // error beats
+    output wire                   rerr_valid,
+    output wire [`BMX_DEST_W-1:0] rerr_dest,
+    output wire [ `BMX_JOB_W-1:0] rerr_job,
+    output wire [`BMX_RESP_W-1:0] rerr_resp,
+
     output wire data_idle
 );
 
@@ -242,6 +248,36 @@ module bmx_axi_rd_data #(
 
   assign burst_done = beat_go && s1_last_reg;
   assign burst_done_id = s1_id_reg;
+
+  // error beat, reported a cycle after the beat stage rather than with the
+  // last beat, because the slave may hold the rest of the burst back
+  reg rerr_valid_reg;
+  reg [DEST_W-1:0] rerr_dest_reg;
+  reg [JOB_W-1:0] rerr_job_reg;
+  reg [`BMX_RESP_W-1:0] rerr_resp_reg;
+
+  wire error_beat = beat_go && is_error(s1_resp_reg) && !truncated;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rerr_valid_reg <= 1'b0;
+    end else begin
+      rerr_valid_reg <= error_beat;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (error_beat) begin
+      rerr_dest_reg <= beat_dest;
+      rerr_job_reg  <= beat_job;
+      rerr_resp_reg <= s1_resp_reg;
+    end
+  end
+
+  assign rerr_valid = rst_n && rerr_valid_reg;
+  assign rerr_dest  = rerr_dest_reg;
+  assign rerr_job   = rerr_job_reg;
+  assign rerr_resp  = rerr_resp_reg;
 
   // per-id contexts, carry, cursor and error
   genvar g;
@@ -467,6 +503,6 @@ module bmx_axi_rd_data #(
   assign rdone_resp = rdone_resp_reg;
 
   assign data_idle = !s1_valid_reg && !s2_valid_reg && !rw_valid_reg && !rdone_valid_reg &&
-      (&ctx_empty) && !(|trunc_busy);
+      !rerr_valid_reg && (&ctx_empty) && !(|trunc_busy);
 
 endmodule

@@ -46,6 +46,8 @@ module bmx_axi_wr (
     output wire                   rec_done_valid,
     output wire [`BMX_RESP_W-1:0] rec_done_resp,
 
+    input wire [`BMX_JOBS-1:0] poison,
+
     output wire write_idle
 );
 
@@ -109,6 +111,7 @@ module bmx_axi_wr (
   wire [LEN_W-1:0] hdr_len = hdr_data[JOB_W+1+:LEN_W];
   wire [JOB_W-1:0] hdr_job = hdr_data[1+:JOB_W];
   wire hdr_drop = hdr_data[0];
+  wire hdr_poisoned = !hdr_drop && poison[hdr_job];
 
   // beat buffer, and the beats in it that no header has claimed yet
   reg [BUF_AW-1:0] buf_wr_ptr_reg;
@@ -171,10 +174,19 @@ module bmx_axi_wr (
   // a beat arriving now counts, since the fetch reads it a cycle later at the earliest
   wire [BUF_AW:0] unclaimed_now = unclaimed_reg + {{BUF_AW{1'b0}}, beat_in};
   wire hdr_whole = hdr_valid && (unclaimed_now >= {1'b0, hdr_beats});
-  wire issue_data = aw_free && aw_room && worder_ready && !rec_ask && hdr_whole && !hdr_drop;
+  wire issue_data = aw_free && aw_room && worder_ready && !rec_ask && hdr_whole && !hdr_drop &&
+      !hdr_poisoned;
   wire drop_data = worder_ready && !rec_ask && hdr_whole && hdr_drop;
+
+  // a burst of a poisoned job that has no address yet is cancelled instead, so
+  // that the job raises no new request. It waits until every issued burst has
+  // its response and then answers OKAY in place of one, which keeps the
+  // pending counts and the response order seen by the engine whole.
+  wire cancel_data = worder_ready && !rec_ask && hdr_whole && hdr_poisoned &&
+      (out_reg == {OUT_W{1'b0}});
+  wire discard = drop_data || cancel_data;
   wire issue = issue_rec || issue_data;
-  assign hdr_pop = issue_data || drop_data;
+  assign hdr_pop = issue_data || discard;
 
   // write data order and response order
   wire worder_valid;
@@ -200,9 +212,9 @@ module bmx_axi_wr (
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (1'b0),
-      .s_valid((issue && !rec_direct) || drop_data),
+      .s_valid((issue && !rec_direct) || discard),
       .s_ready(worder_ready),
-      .s_data ({issue_rec, drop_data, issue_rec ? {LEN_W{1'b0}} : hdr_len}),
+      .s_data ({issue_rec, discard, issue_rec ? {LEN_W{1'b0}} : hdr_len}),
       .m_valid(worder_valid),
       .m_ready(worder_pop),
       .m_data (worder_data),
@@ -277,7 +289,7 @@ module bmx_axi_wr (
     buf_rd_ptr_next = buf_rd_ptr_reg + {{(BUF_AW - 1) {1'b0}}, buf_read};
     buf_count_next = buf_count_reg + {{BUF_AW{1'b0}}, beat_in} - {{BUF_AW{1'b0}}, buf_read};
     unclaimed_next = unclaimed_now -
-        ((issue_data || drop_data) ? {{(BUF_AW - LEN_W) {1'b0}}, hdr_beats} : {(BUF_AW + 1) {1'b0}});
+        ((issue_data || discard) ? {{(BUF_AW - LEN_W) {1'b0}}, hdr_beats} : {(BUF_AW + 1) {1'b0}});
 
     fetch_beat_next = fetch_beat_reg;
     if (buf_read) begin
@@ -383,14 +395,18 @@ module bmx_axi_wr (
     if (!rst_n) begin
       wdone_valid_reg <= 1'b0;
     end else begin
-      wdone_valid_reg <= b_fire && !b_rec;
+      wdone_valid_reg <= (b_fire && !b_rec) || cancel_data;
     end
   end
 
+  // no response can arrive with a cancel, because nothing is outstanding then
   always @(posedge clk) begin
     if (b_fire) begin
       wdone_job_reg  <= b_job;
       wdone_resp_reg <= b_resp;
+    end else if (cancel_data) begin
+      wdone_job_reg  <= hdr_job;
+      wdone_resp_reg <= `BMX_RESP_OKAY;
     end
   end
 
@@ -424,7 +440,7 @@ module bmx_axi_wr (
     for (g = 0; g < JOBS; g = g + 1) begin : g_pend
       reg [PEND_W-1:0] count_reg;
       wire up = hdr_push && !wq_drop && (wq_job == g);
-      wire down = b_fire && !b_rec && (b_job == g);
+      wire down = (b_fire && !b_rec && (b_job == g)) || (cancel_data && (hdr_job == g));
       wire [PEND_W-1:0] count_next = count_reg + {{(PEND_W - 1) {1'b0}}, up} -
           {{(PEND_W - 1) {1'b0}}, down};
 

@@ -46,6 +46,8 @@ module bmx_host_core #(
     input wire [     `BMX_DEST_W-1:0] rdone_dest,
     input wire [`BMX_DEST_ADDR_W-1:0] rdone_addr,
     input wire [     `BMX_RESP_W-1:0] rdone_resp,
+    input wire                        rerr_valid,
+    input wire [     `BMX_DEST_W-1:0] rerr_dest,
 
     // completion records
     output wire                   rec_valid,
@@ -180,6 +182,8 @@ module bmx_host_core #(
       .rdone_dest      (rdone_dest),
       .rdone_addr      (rdone_addr),
       .rdone_resp      (rdone_resp),
+      .rerr_valid      (rerr_valid),
+      .rerr_dest       (rerr_dest),
       .check_start     (check_start),
       .check_desc      (check_desc),
       .check_read_error(check_read_error),

@@ -35,6 +35,8 @@ module bmx_host_fetch #(
     input wire [     `BMX_DEST_W-1:0] rdone_dest,
     input wire [`BMX_DEST_ADDR_W-1:0] rdone_addr,
     input wire [     `BMX_RESP_W-1:0] rdone_resp,
+    input wire                        rerr_valid,
+    input wire [     `BMX_DEST_W-1:0] rerr_dest,
 
     // validation
     output wire                  check_start,
@@ -118,6 +120,7 @@ module bmx_host_fetch #(
                    (rdone_addr[DEST_ADDR_W-1:WORD_W] == {(DEST_ADDR_W - WORD_W) {1'b0}}) &&
                    (rdone_addr[BEAT_W-1:0] == {BEAT_W{1'b0}});
   wire [SLOT_W-1:0] rdone_slot = rdone_addr[WORD_W-1:BEAT_W];
+  wire rerr_hit = rerr_valid && (rerr_dest == `BMX_DEST_DESC);
 
   // descriptors at the check and hand-over pointers
   wire [DESC_W-1:0] check_words;
@@ -246,7 +249,7 @@ module bmx_host_fetch #(
         check_ptr_reg <= check_ptr_reg + SLOT_ONE;
       end
       // a failed read or check stops fetching, since every later descriptor is discarded
-      if ((rdone_hit && rdone_resp[1]) || (check_done && (check_code != `BMX_ERR_NONE))) begin
+      if (rerr_hit || (check_done && (check_code != `BMX_ERR_NONE))) begin
         error_hold_reg <= 1'b1;
       end
       if (hand_fire) begin

@@ -47,12 +47,14 @@ module bmx_seq (
     input  wire [    `BMX_KIND_W-1:0] ld_issued_kind,
     input  wire [   `BMX_ISSUE_W-1:0] ld_issued_count,
 
-    // read completions
+    // read completions and error beats
     input wire                        rdone_valid,
     input wire [     `BMX_DEST_W-1:0] rdone_dest,
     input wire [`BMX_DEST_ADDR_W-1:0] rdone_addr,
-    input wire [      `BMX_JOB_W-1:0] rdone_job,
-    input wire [     `BMX_RESP_W-1:0] rdone_resp,
+    input wire                        rerr_valid,
+    input wire [     `BMX_DEST_W-1:0] rerr_dest,
+    input wire [      `BMX_JOB_W-1:0] rerr_job,
+    input wire [     `BMX_RESP_W-1:0] rerr_resp,
 
     // compute
     output wire                     cmp_valid,
@@ -237,10 +239,10 @@ module bmx_seq (
       .tag_valid      (tag_valid),
       .jobs_empty     (jobs_empty),
       .shape_busy     (shape_busy),
-      .rdone_valid    (rdone_valid),
-      .rdone_dest     (rdone_dest),
-      .rdone_job      (rdone_job),
-      .rdone_resp     (rdone_resp),
+      .rerr_valid     (rerr_valid),
+      .rerr_dest      (rerr_dest),
+      .rerr_job       (rerr_job),
+      .rerr_resp      (rerr_resp),
       .wr_pending     (wr_pending),
       .wdone_valid    (wdone_valid),
       .wdone_job      (wdone_job),

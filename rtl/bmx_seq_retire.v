@@ -25,11 +25,11 @@ module bmx_seq_retire (
     input  wire                  jobs_empty,
     input  wire                  shape_busy,
 
-    // read and write completions
-    input wire                   rdone_valid,
-    input wire [`BMX_DEST_W-1:0] rdone_dest,
-    input wire [ `BMX_JOB_W-1:0] rdone_job,
-    input wire [`BMX_RESP_W-1:0] rdone_resp,
+    // read error beats and write completions
+    input wire                   rerr_valid,
+    input wire [`BMX_DEST_W-1:0] rerr_dest,
+    input wire [ `BMX_JOB_W-1:0] rerr_job,
+    input wire [`BMX_RESP_W-1:0] rerr_resp,
     input wire [  `BMX_JOBS-1:0] wr_pending,
     input wire                   wdone_valid,
     input wire [ `BMX_JOB_W-1:0] wdone_job,
@@ -71,32 +71,31 @@ module bmx_seq_retire (
   reg [JOBS-1:0] finished_next;
 
   // errors by read destination
-  wire rdone_error = rdone_valid && rdone_resp[`BMX_RESP_ERROR_BIT] && (rdone_dest != `BMX_DEST_DESC)
-                     && tag_valid[rdone_job];
+  wire rerr_error = rerr_valid && (rerr_dest != `BMX_DEST_DESC) && tag_valid[rerr_job];
   wire wdone_error = wdone_valid && wdone_resp[`BMX_RESP_ERROR_BIT] && tag_valid[wdone_job];
 
   // an error response in the cycle that clears wr_pending must not let the job
   // finish, because its poison only rises in the next cycle
   wire head_done = finished_reg[head] && !wr_pending[head] && !(wdone_error && (wdone_job == head));
-  reg [ERR_W-1:0] rdone_code;
+  reg [ERR_W-1:0] rerr_code;
 
   always @(*) begin
-    case (rdone_dest)
-      `BMX_DEST_SCALE_A, `BMX_DEST_SCALE_B: rdone_code = `BMX_ERR_SCALE_READ;
-      `BMX_DEST_VECTOR: rdone_code = `BMX_ERR_VECTOR_READ;
-      `BMX_DEST_C_IN: rdone_code = `BMX_ERR_C_READ;
-      default: rdone_code = `BMX_ERR_OPERAND_READ;
+    case (rerr_dest)
+      `BMX_DEST_SCALE_A, `BMX_DEST_SCALE_B: rerr_code = `BMX_ERR_SCALE_READ;
+      `BMX_DEST_VECTOR: rerr_code = `BMX_ERR_VECTOR_READ;
+      `BMX_DEST_C_IN: rerr_code = `BMX_ERR_C_READ;
+      default: rerr_code = `BMX_ERR_OPERAND_READ;
     endcase
   end
 
   // the older of a read and a write error, the read on one tag
-  wire [JOB_W-1:0] rdone_age = rdone_job - head;
+  wire [JOB_W-1:0] rerr_age = rerr_job - head;
   wire [JOB_W-1:0] wdone_age = wdone_job - head;
-  wire pick_write = wdone_error && (!rdone_error || (wdone_age < rdone_age));
-  wire error_valid = rdone_error || wdone_error;
-  wire [JOB_W-1:0] error_job = pick_write ? wdone_job : rdone_job;
-  wire [ERR_W-1:0] error_code = pick_write ? `BMX_ERR_C_WRITE : rdone_code;
-  wire [RESP_W-1:0] error_resp = pick_write ? wdone_resp : rdone_resp;
+  wire pick_write = wdone_error && (!rerr_error || (wdone_age < rerr_age));
+  wire error_valid = rerr_error || wdone_error;
+  wire [JOB_W-1:0] error_job = pick_write ? wdone_job : rerr_job;
+  wire [ERR_W-1:0] error_code = pick_write ? `BMX_ERR_C_WRITE : rerr_code;
+  wire [RESP_W-1:0] error_resp = pick_write ? wdone_resp : rerr_resp;
 
   // quiet: nothing offered and every unit idle
   wire units_idle = agen_idle && axi_idle && spad_idle && racc_idle && epi_idle;

@@ -161,8 +161,14 @@ module bmx_top (
   wire                        rdone_valid;
   wire [     `BMX_DEST_W-1:0] rdone_dest;
   wire [`BMX_DEST_ADDR_W-1:0] rdone_addr;
+  /* verilator lint_off UNUSEDSIGNAL */  // completions are matched by destination and address
   wire [      `BMX_JOB_W-1:0] rdone_job;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [     `BMX_RESP_W-1:0] rdone_resp;
+  wire                        rerr_valid;
+  wire [     `BMX_DEST_W-1:0] rerr_dest;
+  wire [      `BMX_JOB_W-1:0] rerr_job;
+  wire [     `BMX_RESP_W-1:0] rerr_resp;
 
   // writes
   wire                        wq_valid;
@@ -279,6 +285,8 @@ module bmx_top (
       .rdone_dest    (rdone_dest),
       .rdone_addr    (rdone_addr),
       .rdone_resp    (rdone_resp),
+      .rerr_valid    (rerr_valid),
+      .rerr_dest     (rerr_dest),
       .rec_valid     (rec_valid),
       .rec_ready     (rec_ready),
       .rec_addr      (rec_addr),
@@ -340,8 +348,10 @@ module bmx_top (
       .rdone_valid    (rdone_valid),
       .rdone_dest     (rdone_dest),
       .rdone_addr     (rdone_addr),
-      .rdone_job      (rdone_job),
-      .rdone_resp     (rdone_resp),
+      .rerr_valid     (rerr_valid),
+      .rerr_dest      (rerr_dest),
+      .rerr_job       (rerr_job),
+      .rerr_resp      (rerr_resp),
       .cmp_valid      (cmp_valid),
       .cmp_ready      (cmp_ready),
       .cmp_job        (cmp_job),
@@ -503,6 +513,10 @@ module bmx_top (
       .rdone_addr    (rdone_addr),
       .rdone_job     (rdone_job),
       .rdone_resp    (rdone_resp),
+      .rerr_valid    (rerr_valid),
+      .rerr_dest     (rerr_dest),
+      .rerr_job      (rerr_job),
+      .rerr_resp     (rerr_resp),
       .wq_valid      (wq_valid),
       .wq_ready      (wq_ready),
       .wq_addr       (wq_addr),

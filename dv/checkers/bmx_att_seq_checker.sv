@@ -29,10 +29,10 @@ module bmx_att_seq_checker (
     input logic                      walk_valid,
     input logic                      walk_ready,
     input logic [`BMX_ATT_CTX_W-1:0] walk_ctx,
-    input logic                      rdone_valid,
-    input logic [   `BMX_DEST_W-1:0] rdone_dest,
-    input logic [    `BMX_JOB_W-1:0] rdone_job,
-    input logic [   `BMX_RESP_W-1:0] rdone_resp,
+    input logic                      rerr_valid,
+    input logic [   `BMX_DEST_W-1:0] rerr_dest,
+    input logic [    `BMX_JOB_W-1:0] rerr_job,
+    input logic [   `BMX_RESP_W-1:0] rerr_resp,
     input logic                      perr_valid,
     input logic [    `BMX_JOB_W-1:0] perr_job,
     input logic                      werr_valid,
@@ -72,8 +72,7 @@ module bmx_att_seq_checker (
   wire done_take = done_valid && done_ready;
   wire good_take = done_take && !reporting;
   wire walk_take = walk_valid && walk_ready;
-  wire rdone_error = rdone_valid && rdone_resp[`BMX_RESP_ERROR_BIT] &&
-                     (rdone_dest != `BMX_ATT_DEST_DESC);
+  wire rerr_error = rerr_valid && (rerr_dest != `BMX_ATT_DEST_DESC);
 
   // shadow state, kept from the ports alone
   logic [JOB_W-1:0] next_done_reg;
@@ -194,15 +193,15 @@ module bmx_att_seq_checker (
   // good done on offer
   a_no_late_error :
   assert property (done_valid && !reporting |-> !(werr_valid && (werr_job == head)) &&
-                   !(rdone_error && (rdone_job == head)) && !(perr_valid && (perr_job == head)));
+                   !(rerr_error && (rerr_job == head)) && !(perr_valid && (perr_job == head)));
   a_report_empty :
   assert property (done_valid && reporting |-> (tag_valid == '0) && (done_code != `BMX_ERR_NONE));
   a_error_code :
   assert property (done_valid && (done_code != `BMX_ERR_NONE) |->
                    ((done_code >= `BMX_ATT_ERR_TABLE_READ) && (done_code <= `BMX_ATT_ERR_PAGE)) ||
                    ((done_code >= `BMX_ATT_ERR_O_WRITE) && (done_code <= `BMX_ATT_ERR_APPEND_WRITE)));
-  a_rdone_dest :
-  assert property (rdone_valid |-> rdone_dest <= `BMX_ATT_DEST_APPEND);
+  a_rerr_dest :
+  assert property (rerr_valid |-> rerr_dest <= `BMX_ATT_DEST_APPEND);
   a_werr_code :
   assert property (werr_valid |-> (werr_code >= `BMX_ATT_ERR_O_WRITE) &&
                    (werr_code <= `BMX_ATT_ERR_APPEND_WRITE));
@@ -235,7 +234,7 @@ module bmx_att_seq_checker (
   c_abort_flush :
   cover property (flush && aborting);
   c_two_errors :
-  cover property ((rdone_error + perr_valid + werr_valid) > 2'd1);
+  cover property ((rerr_error + perr_valid + werr_valid) > 2'd1);
 
 endmodule
 
@@ -262,10 +261,10 @@ bind bmx_att_seq bmx_att_seq_checker u_checker (
     .walk_valid    (walk_valid),
     .walk_ready    (walk_ready),
     .walk_ctx      (walk_ctx),
-    .rdone_valid   (rdone_valid),
-    .rdone_dest    (rdone_dest),
-    .rdone_job     (rdone_job),
-    .rdone_resp    (rdone_resp),
+    .rerr_valid    (rerr_valid),
+    .rerr_dest     (rerr_dest),
+    .rerr_job      (rerr_job),
+    .rerr_resp     (rerr_resp),
     .perr_valid    (perr_valid),
     .perr_job      (perr_job),
     .werr_valid    (werr_valid),

@@ -302,7 +302,7 @@ module bmx_axi_checker #(
         header_beats.push_back(int'(wq_len) + 1);
         header_drops.push_back(wq_drop);
       end
-      if (u_wr.issue_data || u_wr.drop_data) begin
+      if (u_wr.issue_data || u_wr.discard) begin
         if (header_beats.size() == 0) begin
           $error("axi: burst issued with no header");
         end else begin

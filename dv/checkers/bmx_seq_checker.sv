@@ -40,8 +40,9 @@ module bmx_seq_checker (
     input logic [    `BMX_DEST_W-1:0] rdone_dest,
     input logic                       rdone_spad_half,
     input logic                       rdone_scale_half,
-    input logic [     `BMX_JOB_W-1:0] rdone_job,
-    input logic [                1:0] rdone_resp,
+    input logic                       rerr_valid,
+    input logic [    `BMX_DEST_W-1:0] rerr_dest,
+    input logic [     `BMX_JOB_W-1:0] rerr_job,
 
     input logic                     cmp_valid,
     input logic                     cmp_ready,
@@ -322,8 +323,7 @@ module bmx_seq_checker (
   always_comb begin
     for (int t = 0; t < `BMX_JOBS; t++) begin
       error_now[t] = error_reg[t] || (wdone_valid && wdone_resp[1] && wdone_job == 2'(t)) ||
-                     (rdone_valid && rdone_resp[1] && rdone_dest != `BMX_DEST_DESC &&
-                      rdone_job == 2'(t));
+                     (rerr_valid && rerr_dest != `BMX_DEST_DESC && rerr_job == 2'(t));
     end
   end
 
@@ -401,8 +401,9 @@ bind bmx_seq bmx_seq_checker u_seq_checker (
     .rdone_dest      (rdone_dest),
     .rdone_spad_half (rdone_addr[11]),
     .rdone_scale_half(rdone_addr[7]),
-    .rdone_job       (rdone_job),
-    .rdone_resp      (rdone_resp),
+    .rerr_valid      (rerr_valid),
+    .rerr_dest       (rerr_dest),
+    .rerr_job        (rerr_job),
     .cmp_valid       (cmp_valid),
     .cmp_ready       (cmp_ready),
     .cmp_job         (cmp_job),

@@ -85,6 +85,10 @@ module bmx_axi_formal (
   wire [    DEST_AW-1:0] rdone_addr;
   wire [      JOB_W-1:0] rdone_job;
   wire [            1:0] rdone_resp;
+  wire                   rerr_valid;
+  wire [     DEST_W-1:0] rerr_dest;
+  wire [      JOB_W-1:0] rerr_job;
+  wire [            1:0] rerr_resp;
   wire                   wq_ready;
   wire                   wd_ready;
   wire [       JOBS-1:0] wr_pending;
@@ -156,6 +160,10 @@ module bmx_axi_formal (
       .rdone_addr    (rdone_addr),
       .rdone_job     (rdone_job),
       .rdone_resp    (rdone_resp),
+      .rerr_valid    (rerr_valid),
+      .rerr_dest     (rerr_dest),
+      .rerr_job      (rerr_job),
+      .rerr_resp     (rerr_resp),
       .wq_valid      (wq_valid),
       .wq_ready      (wq_ready),
       .wq_addr       (wq_addr),

@@ -20,7 +20,10 @@ module bmx_seq_formal (
     input wire [     `BMX_DEST_W-1:0] rdone_dest,
     input wire [`BMX_DEST_ADDR_W-1:0] rdone_addr,
     input wire [      `BMX_JOB_W-1:0] rdone_job,
-    input wire [                 1:0] rdone_resp,
+    input wire                        rerr_valid,
+    input wire [     `BMX_DEST_W-1:0] rerr_dest,
+    input wire [      `BMX_JOB_W-1:0] rerr_job,
+    input wire [                 1:0] rerr_resp,
 
     input wire cmp_ready,
     input wire half_free,
@@ -138,8 +141,10 @@ module bmx_seq_formal (
       .rdone_valid    (rdone_valid),
       .rdone_dest     (rdone_dest),
       .rdone_addr     (rdone_addr),
-      .rdone_job      (rdone_job),
-      .rdone_resp     (rdone_resp),
+      .rerr_valid     (rerr_valid),
+      .rerr_dest      (rerr_dest),
+      .rerr_job       (rerr_job),
+      .rerr_resp      (rerr_resp),
       .cmp_valid      (cmp_valid),
       .cmp_ready      (cmp_ready),
       .cmp_job        (cmp_job),
@@ -281,6 +286,17 @@ module bmx_seq_formal (
   wire rdone_spad = rdone_valid && (rdone_dest == `BMX_DEST_SPAD_A || rdone_dest == `BMX_DEST_SPAD_B);
   wire [1:0] rdone_slot = {rdone_addr[11], rdone_dest == `BMX_DEST_SPAD_B};
 
+  // an error beat comes before the completion of its request
+  reg rerr_owed;
+
+  always @(*) begin : rerr_owed_logic
+    integer s;
+    rerr_owed = 1'b0;
+    for (s = 0; s < 4; s = s + 1) begin
+      rerr_owed = rerr_owed || (reads_owed_reg[s] != 4'd0 && ld_job_reg[s] == rerr_job);
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       for (i = 0; i < 4; i = i + 1) begin
@@ -312,6 +328,7 @@ module bmx_seq_formal (
       assume (!rdone_spad || rdone_job == ld_job_reg[rdone_slot]);
       assume (!(rdone_valid && !rdone_spad) || (live_reg[rdone_job] && stores_reg[rdone_job] != 3'd0));
       assume (!wdone_valid || (live_reg[wdone_job] && wr_pending_past_reg[wdone_job]));
+      assume (!rerr_valid || rerr_owed || (live_reg[rerr_job] && stores_reg[rerr_job] != 3'd0));
     end
   end
 
@@ -482,7 +499,7 @@ module bmx_seq_formal (
   generate
     for (j = 0; j < JOBS; j = j + 1) begin : g_error
       assign error_now[j] = error_reg[j] || (wdone_valid && wdone_resp[1] && wdone_job == j) ||
-                            (rdone_valid && rdone_resp[1] && rdone_job == j);
+                            (rerr_valid && rerr_dest != `BMX_DEST_DESC && rerr_job == j);
     end
   endgenerate
 

@@ -68,6 +68,10 @@ module bmx_axi_tb;
       .rdone_addr    (vif.rdone_addr),
       .rdone_job     (vif.rdone_job),
       .rdone_resp    (vif.rdone_resp),
+      .rerr_valid    (vif.rerr_valid),
+      .rerr_dest     (vif.rerr_dest),
+      .rerr_job      (vif.rerr_job),
+      .rerr_resp     (vif.rerr_resp),
       .wq_valid      (vif.wq_valid),
       .wq_ready      (vif.wq_ready),
       .wq_addr       (vif.wq_addr),
@@ -273,6 +277,7 @@ module bmx_axi_tb;
              reads.dropped);
     $display("%s seed %0d: %0d bursts, %0d records, %0d rready-low cycles, %0d resets", test,
              cfg.seed, writes.wdones, writes.recs_done, reads.doubles, resets);
+    $display("%s seed %0d: %0d bursts cancelled by poison", test, cfg.seed, writes.poison_drops);
     if (reset_test) begin
       $display("%s seed %0d: %0d requests lost to reset, %0d offers taken in the first cycle",
                test, cfg.seed, reads.lost, reads.first_cycle_taken + writes.first_cycle_taken);

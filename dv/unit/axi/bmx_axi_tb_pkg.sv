@@ -667,6 +667,8 @@ package bmx_axi_tb_pkg;
     bit abandoned;
     bit drop;
     bit late;
+    bit poisoned;
+    bit issued;
     longint unsigned addr;
     int len;
     int job;
@@ -702,6 +704,7 @@ package bmx_axi_tb_pkg;
     int beats_in;
     int beats_needed;
     int pend[4];
+    int poison_drops;
     int data_aw_since_rec;
     bit rec_open;
     int worst_rec_ahead;
@@ -826,6 +829,13 @@ package bmx_axi_tb_pkg;
       vif.rec_data  <= rec_datas[$];
     endfunction
 
+    // a burst of a poisoned tag that has no address yet may be cancelled
+    function void mark_poison();
+      foreach (done_wait[i]) begin
+        if (!done_wait[i].issued && vif.poison[done_wait[i].job]) done_wait[i].poisoned = 1;
+      end
+    endfunction
+
     function void step();
       // responses in issue order, checked against what the memory sent
       for (int t = 0; t < 4; t++) begin
@@ -838,7 +848,15 @@ package bmx_axi_tb_pkg;
         wr_burst b;
         logic [1:0] want;
         wdones++;
-        if (done_wait.size() == 0 || mem.b_log.size() == 0) begin
+        // a cancelled burst is answered OKAY in its place, with nothing outstanding
+        if (done_wait.size() > 0 && done_wait[0].poisoned && !done_wait[0].issued) begin
+          b = done_wait.pop_front();
+          poison_drops++;
+          if (vif.wdone_resp != OKAY || int'(vif.wdone_job) != b.job) begin
+            fail($sformatf("cancel of burst %0d: job %0d resp %0d", b.index, vif.wdone_job,
+                           vif.wdone_resp));
+          end
+        end else if (done_wait.size() == 0 || mem.b_log.size() == 0) begin
           fail("unexpected wdone");
         end else begin
           b = done_wait.pop_front();
@@ -873,6 +891,7 @@ package bmx_axi_tb_pkg;
           wr_burst b;
           b = by_addr[a];
           if (b.drop) fail($sformatf("dropped burst %0d issued", b.index));
+          b.issued = 1;
           if (beats_in < b.through) fail($sformatf("burst %0d issued early", b.index));
           if (rec_open) data_aw_since_rec++;
         end else if (rec_open) begin
@@ -891,6 +910,7 @@ package bmx_axi_tb_pkg;
         end
         hdr_offer = 0;
       end
+      mark_poison();
       if (vif.wd_valid && vif.wd_ready) begin
         beats_in++;
         beat_index++;
@@ -964,7 +984,7 @@ package bmx_axi_tb_pkg;
           for (int k = 0; k < 32; k++) begin
             longint unsigned a;
             a = b.addr + 32 * longint'(beat) + longint'(k);
-            if (b.strb[beat][k] && !b.drop) begin
+            if (b.strb[beat][k] && !b.drop && !(b.poisoned && !b.issued)) begin
               if (!mem.wmem.exists(a) || mem.wmem[a] !== b.data[beat][k*8+:8]) bad++;
             end else if (mem.wmem.exists(a)) begin
               bad++;

@@ -64,6 +64,10 @@ interface bmx_axi_unit_if (
   logic [`BMX_DEST_ADDR_W-1:0] rdone_addr;
   logic [      `BMX_JOB_W-1:0] rdone_job;
   logic [`BMX_RESP_W-1:0] rdone_resp;
+  logic                        rerr_valid;
+  logic [     `BMX_DEST_W-1:0] rerr_dest;
+  logic [      `BMX_JOB_W-1:0] rerr_job;
+  logic [`BMX_RESP_W-1:0] rerr_resp;
 
   logic                        wq_valid;
   logic                        wq_ready;
