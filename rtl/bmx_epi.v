@@ -139,6 +139,7 @@ module bmx_epi (
   wire                   pre_ctx;
   wire                   pre_last;
   wire                   pre_merge;
+  wire                   pre_share;
   wire [     SIZE_W-1:0] pre_size;
   wire [ROW_WORDS_W-1:0] pre_beats;
   wire [     WORD_W-1:0] pre_need;
@@ -223,6 +224,7 @@ module bmx_epi (
       .pre_ctx       (pre_ctx),
       .pre_last      (pre_last),
       .pre_merge     (pre_merge),
+      .pre_share     (pre_share),
       .pre_size      (pre_size),
       .pre_beats     (pre_beats),
       .pre_need      (pre_need),
@@ -411,6 +413,7 @@ module bmx_epi (
       .row_beats  (pre_beats),
       .row_last   (pre_last),
       .row_merge  (pre_merge),
+      .row_share  (pre_share),
       .row_room   (row_room),
       .row_start  (row_start),
       .free_beats (free_beats),

@@ -14,6 +14,7 @@ module bmx_epi_burst (
     input  wire [              `BMX_ROW_BEATS_W-1:0] row_beats,
     input  wire                                      row_last,
     input  wire                                      row_merge,
+    input  wire                                      row_share,
     output wire                                      row_room,
     output wire [                 `BMX_STAGE_AW-1:0] row_start,
     output wire [                   `BMX_STAGE_AW:0] free_beats,
@@ -55,7 +56,8 @@ module bmx_epi_burst (
   localparam BEATS_W = `BMX_ROW_BEATS_W;
   localparam PAGE_BEAT_W = `BMX_PAGE_W - `BMX_BEAT_OFFSET_W;
   localparam ENTRY_W = DATA_W + STRB_W;
-  localparam ROW_W = JOB_W + BEAT_W + BEATS_W + 1 + 1;
+  localparam BYTE_W = 8;
+  localparam ROW_W = JOB_W + BEAT_W + BEATS_W + 1 + 1 + 1;
   localparam LEN_W = `BMX_BURST_LEN_W;
   localparam HEAD_W = 1 + BEAT_W + LEN_W + JOB_W + 1;
   localparam OUT_DEPTH = 4;
@@ -63,6 +65,7 @@ module bmx_epi_burst (
   localparam [LEN_W-1:0] LEN_MAX = {LEN_W{1'b1}};
   localparam [PAGE_BEAT_W-1:0] PAGE_LAST = {PAGE_BEAT_W{1'b1}};
   localparam [BEATS_W-1:0] ONE_BEAT = 1;
+  localparam [SLOT_W:0] TWO_SLOTS = 2;
 
   // poison through a register for the drop flag, because wq_drop is an
   // output and the poison port would otherwise reach it in the same cycle. A
@@ -112,7 +115,7 @@ module bmx_epi_burst (
       .flush  (flush),
       .s_valid(row_push),
       .s_ready(row_fifo_ready),
-      .s_data ({row_job, row_beat, row_beats, row_last, row_merge}),
+      .s_data ({row_job, row_beat, row_beats, row_last, row_merge, row_share}),
       .m_valid(next_valid),
       .m_ready(next_pop),
       .m_data (next_data),
@@ -127,8 +130,9 @@ module bmx_epi_burst (
   wire [BEATS_W-1:0] next_beats;
   wire               next_last;
   wire               next_merge;
+  wire               next_share;
 
-  assign {next_job, next_addr, next_beats, next_last, next_merge} = next_data;
+  assign {next_job, next_addr, next_beats, next_last, next_merge, next_share} = next_data;
 
   // beats present in staging
   reg [SLOTS-1:0] present_reg;
@@ -145,6 +149,8 @@ module bmx_epi_burst (
   reg [LEN_W-1:0] open_len_reg;
   reg read_pending_reg;
   reg read_bank_reg;
+  reg read_pair_reg;
+  reg [SLOT_W-1:0] pair_slot_reg;
 
   wire [OUT_PTR_W:0] out_level;
   wire credit = ({1'b0, out_level} + {{(OUT_PTR_W + 1) {1'b0}}, read_pending_reg}) < OUT_DEPTH;
@@ -154,11 +160,16 @@ module bmx_epi_burst (
 
   // a poisoned row hands its open burst back as a drop, then skips its slots
   wire walk_drop = row_poisoned && (!open_reg || head_ready);
-  wire walk_take = row_active_reg && !row_poisoned && head_ready && credit &&
-      present_reg[walk_slot];
-  wire walk_step = walk_drop || walk_take;
   wire row_end = (row_left_reg == ONE_BEAT);
   wire merge_next = !row_last_reg && next_valid && next_merge;
+
+  // a row that starts inside the last beat of the row before takes that beat with it: both
+  // slots are read at once and leave as one beat
+  wire pair_next = row_end && merge_next && next_share;
+  wire walk_take = row_active_reg && !row_poisoned && head_ready && credit &&
+      present_reg[walk_slot] && (!pair_next || present_reg[pair_slot_reg]);
+  wire walk_pair = walk_take && pair_next;
+  wire walk_step = walk_drop || walk_take;
   wire [LEN_W-1:0] take_len = open_reg ? (open_len_reg + 1'b1) : {LEN_W{1'b0}};
   wire [BEAT_W-1:0] take_start = open_reg ? open_addr_reg : row_addr_reg;
   wire take_close = (take_len == LEN_MAX) || (row_addr_reg[PAGE_BEAT_W-1:0] == PAGE_LAST) ||
@@ -173,6 +184,7 @@ module bmx_epi_burst (
       row_active_reg   <= 1'b0;
       open_reg         <= 1'b0;
       walk_ptr_reg     <= {(SLOT_W + 1) {1'b0}};
+      pair_slot_reg    <= {{(SLOT_W - 1) {1'b0}}, 1'b1};
       read_pending_reg <= 1'b0;
     end else begin
       if (row_load) begin
@@ -185,15 +197,24 @@ module bmx_epi_burst (
       end else if (walk_take) begin
         open_reg <= !take_close;
       end
-      if (walk_step) begin
-        walk_ptr_reg <= walk_ptr_reg + 1'b1;
+      if (walk_pair) begin
+        walk_ptr_reg  <= walk_ptr_reg + TWO_SLOTS;
+        pair_slot_reg <= pair_slot_reg + TWO_SLOTS[SLOT_W-1:0];
+      end else if (walk_step) begin
+        walk_ptr_reg  <= walk_ptr_reg + 1'b1;
+        pair_slot_reg <= pair_slot_reg + 1'b1;
       end
       read_pending_reg <= walk_take;
     end
   end
 
   always @(posedge clk) begin
-    if (row_load) begin
+    if (walk_pair) begin
+      row_job_reg  <= next_job;
+      row_addr_reg <= row_addr_reg + 1'b1;
+      row_left_reg <= next_beats - 1'b1;
+      row_last_reg <= next_last;
+    end else if (row_load) begin
       row_job_reg  <= next_job;
       row_addr_reg <= next_addr;
       row_left_reg <= next_beats;
@@ -208,6 +229,7 @@ module bmx_epi_burst (
     end
     if (walk_take) begin
       read_bank_reg <= walk_slot[0];
+      read_pair_reg <= walk_pair;
     end
   end
 
@@ -283,7 +305,8 @@ module bmx_epi_burst (
         if ((first_en && (first_slot == s[SLOT_W-1:0])) ||
             (second_en && (second_slot == s[SLOT_W-1:0]))) begin
           present_reg[s] <= 1'b1;
-        end else if (walk_step && (walk_slot == s[SLOT_W-1:0])) begin
+        end else if ((walk_step && (walk_slot == s[SLOT_W-1:0])) ||
+                     (walk_pair && (pair_slot_reg == s[SLOT_W-1:0]))) begin
           present_reg[s] <= 1'b0;
         end
       end
@@ -310,8 +333,8 @@ module bmx_epi_burst (
       .wr_en  (even_en),
       .wr_addr(even_addr),
       .wr_data(even_from_first ? first_entry : second_entry),
-      .rd_en  (walk_take && !walk_slot[0]),
-      .rd_addr(walk_slot[SLOT_W-1:1]),
+      .rd_en  (walk_take && (!walk_slot[0] || pair_next)),
+      .rd_addr(walk_slot[0] ? pair_slot_reg[SLOT_W-1:1] : walk_slot[SLOT_W-1:1]),
       .rd_data(even_rd_data)
   );
 
@@ -324,14 +347,30 @@ module bmx_epi_burst (
       .wr_en  (odd_en),
       .wr_addr(odd_addr),
       .wr_data(even_from_first ? second_entry : first_entry),
-      .rd_en  (walk_take && walk_slot[0]),
+      .rd_en  (walk_take && (walk_slot[0] || pair_next)),
       .rd_addr(walk_slot[SLOT_W-1:1]),
       .rd_data(odd_rd_data)
   );
 
   // beat output queue
   wire [ENTRY_W-1:0] out_data;
-  wire [ENTRY_W-1:0] read_entry = read_bank_reg ? odd_rd_data : even_rd_data;
+  wire [ENTRY_W-1:0] read_first = read_bank_reg ? odd_rd_data : even_rd_data;
+  wire [ENTRY_W-1:0] read_second = read_bank_reg ? even_rd_data : odd_rd_data;
+
+  // shared beat, the strobes of the two rows are disjoint
+  wire [ STRB_W-1:0] first_bytes = read_first[ENTRY_W-1:DATA_W];
+  wire [ STRB_W-1:0] second_bytes = read_pair_reg ? read_second[ENTRY_W-1:DATA_W] : {STRB_W{1'b0}};
+  reg  [ DATA_W-1:0] read_data;
+
+  always @(*) begin : read_data_logic
+    integer b;
+    for (b = 0; b < STRB_W; b = b + 1) begin
+      read_data[BYTE_W*b+:BYTE_W] = second_bytes[b] ? read_second[BYTE_W*b+:BYTE_W] :
+          read_first[BYTE_W*b+:BYTE_W];
+    end
+  end
+
+  wire [ENTRY_W-1:0] read_entry = {first_bytes | second_bytes, read_data};
 
   bmx_fifo #(
       .WIDTH(ENTRY_W),

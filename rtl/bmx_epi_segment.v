@@ -38,6 +38,7 @@ module bmx_epi_segment (
     output wire                                          pre_ctx,
     output wire                                          pre_last,
     output wire                                          pre_merge,
+    output wire                                          pre_share,
     output wire [                       `BMX_SIZE_W-1:0] pre_size,
     output wire [                  `BMX_ROW_BEATS_W-1:0] pre_beats,
     output wire [                       `BMX_ACC_AW-1:0] pre_need,
@@ -180,14 +181,20 @@ module bmx_epi_segment (
     end
   end
 
-  // rows that continue the previous one in memory share bursts
+  // rows that continue the previous one in memory share bursts. A row that starts inside the
+  // previous row's last beat shares that beat too, unless it ends in it.
   reg prev_valid_reg;
   reg [JOB_W-1:0] prev_job_reg;
   reg [ADDR_W-1:0] prev_end_reg;
   reg prev_last_reg;
 
-  assign pre_merge = prev_valid_reg && !prev_last_reg && (prev_job_reg == pre_job_reg) &&
-      (prev_end_reg == pre_addr_reg) && (pre_addr_reg[OFFSET_W-1:0] == {OFFSET_W{1'b0}});
+  wire pre_follows = prev_valid_reg && !prev_last_reg && (prev_job_reg == pre_job_reg) &&
+      (prev_end_reg == pre_addr_reg);
+  wire pre_inside = (pre_addr_reg[OFFSET_W-1:0] != {OFFSET_W{1'b0}});
+  wire pre_long = (pre_beats_reg[ROW_WORDS_W-1:1] != {(ROW_WORDS_W - 1) {1'b0}});
+
+  assign pre_merge = pre_follows && (!pre_inside || pre_long);
+  assign pre_share = pre_follows && pre_inside && pre_long;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -29,6 +29,7 @@ module bmx_epi_checker (
     input wire                        first_present,
     input wire                        second_en,
     input wire                        second_present,
+    input wire                        pair_overlap,
     input wire [     `BMX_STAGE_AW:0] free_beats,
     input wire                        ring_write,
     input wire                        ring_write_live,
@@ -98,6 +99,8 @@ module bmx_epi_checker (
   assert property (first_en |-> !first_present);
   a_no_overwrite_second :
   assert property (second_en |-> !second_present);
+  a_pair_disjoint :
+  assert property (!pair_overlap);
   a_space :
   assert property (free_beats <= 9'd256);
 
@@ -171,6 +174,8 @@ bind bmx_epi bmx_epi_checker u_epi_checker (
     .first_present(u_burst.present_reg[u_burst.first_slot]),
     .second_en(u_burst.second_en),
     .second_present(u_burst.present_reg[u_burst.second_slot]),
+    .pair_overlap(u_burst.read_pending_reg && u_burst.read_pair_reg &&
+        |(u_burst.first_bytes & u_burst.second_bytes)),
     .free_beats(free_beats),
     .ring_write(ring_write),
     .ring_write_live(u_word.ring_valid_reg[rw_addr[7:0]]),
