@@ -112,8 +112,8 @@ of the streamed write contract and the two load walkers. A test named here runs 
      - Rows drain as soon as their values are final, the collection path adds
        a few cycles, and the target is measured with dense layouts and INT32
        output.
-     - ``latency`` measures 863 cycles. The figure with strided C has not
-       been measured.
+     - ``latency`` measures 863 cycles at aligned bases and 865 at
+       unaligned ones. The figure with strided C has not been measured.
    * - 10
      - The full array is over a million cells, and nothing in the plan could
        be laid out at a smaller size.

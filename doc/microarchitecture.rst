@@ -526,6 +526,15 @@ into beats at the segment's address, splits bursts at 16 beats and at 4 KiB,
 and pulses ``st_done`` with ``st_done_job`` after the last burst header of a
 store command has been accepted.
 
+A row that starts where the previous row of the same store command ends, and
+is queued by the time that row's last beat leaves staging, continues that
+row's burst. If it starts inside the previous row's last beat, the two rows'
+parts of that beat are merged by their strobes into one beat, so a dense C
+takes the same bursts at any base. A row that both starts and ends
+inside the previous row's last beat is the exception. It gets a burst of its
+own, so that beat is written more than once, each time with the strobes of its
+own bytes.
+
 A job is finished when all of its store commands have their ``st_done`` and its
 ``wr_pending`` bit has been low for a cycle after that.
 
@@ -577,83 +586,103 @@ use ``bmx_fifo``.
 Latency budget
 --------------
 
-The latency target is measured by the ``latency`` test (``make test``): one
-32×32×32 INT8 job with dense A, B and C, INT32 output, 200-cycle reads and
-50-cycle write responses, timed from the RING_TAIL write (cycle 0) to
-``irq``. The job takes 863 cycles. The handshakes at the unit ports (the
-descriptor's read done, the job hand-over, every AR, R, W and B transfer and
-``irq``) were traced on the joined design. The first and last K step and the
-first drain word come from traces of the load side and the write side taken
-before the two were joined, with the K steps placed after the traced last
-operand beat. The row between the last K step and the first drain word is
-what remains, which covers the collection path, the row accumulate units and
-the wait for the first drain.
+The latency target is measured by the ``latency`` test (``make test``). It
+times one 32×32×32 INT8 job with dense A, B and C and INT32 output, with
+200-cycle reads and 50-cycle write responses, from the accepted RING_TAIL write
+(cycle 0) to ``irq``. The job runs once with A, B and C at 32-byte aligned
+bases and once with A at 0x1000_0033, B at 0x1100_0032 and C at 0x1200_000F.
+It takes 863 cycles at the aligned bases and 865 at the unaligned ones. Every
+step below was traced in that run, at the AXI port and at the unit ports. The
+K steps are taken from ``arr_a_last``, whose lane 0 rises 31 cycles after the
+first K step of a group and whose lane 31 rises at the last.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - From
-     - To
+     - Aligned, to
+     - Cycles
+     - Unaligned, to
      - Cycles
    * - Descriptor fetch, until its read completes at the host
-     - 0
+     - 210
+     - 210
      - 210
      - 210
    * - Descriptor check, until the job is handed to the sequencer
-     - 210
+     - 213
+     - 3
      - 213
      - 3
    * - First read issue (block shape, load command, walker, first AR of A)
-     - 213
      - 225
      - 12
-   * - Last operand beat (A and B, 64 beats, the first returned 200 cycles
-       after its AR)
      - 225
+     - 12
+   * - Last operand beat (A and B, the first returned 200 cycles after its
+       AR)
      - 489
      - 264
+     - 495
+     - 270
    * - First K step, when the first group enters the array
-     - 489
      - 500
      - 11
+     - 506
+     - 11
    * - Last K step, K step 31 on the last lane
-     - 500
      - 562
      - 62
+     - 568
+     - 62
    * - Collection, row accumulate units and the wait for the first drain
-     - 562
      - 600
      - 38
+     - 601
+     - 33
    * - Drain, first to last accumulator word into the epilogue
-     - 600
      - 727
+     - 127
+     - 728
      - 127
    * - Conversion and packing of the last word, to its beat in the write
        buffer
-     - 727
      - 737
      - 10
+     - 739
+     - 11
    * - Write data, to the last data beat on W
-     - 737
      - 755
      - 18
+     - 757
+     - 18
    * - Last data write response
-     - 755
      - 806
      - 51
+     - 808
+     - 51
    * - Job done and completion record address
-     - 806
      - 810
      - 4
+     - 812
+     - 4
    * - Record write response
-     - 810
      - 862
      - 52
+     - 864
+     - 52
    * - Interrupt
-     - 862
      - 863
      - 1
+     - 865
+     - 1
+
+At the unaligned bases each operand is read in three bursts of 16, 16 and 3
+beats, because a request of whole rows that starts inside a beat covers at most
+15 words in 16 beats. The 6 extra beats delay the K steps, but the drain
+starts within a cycle of the aligned case. C takes 129 beats in 9 bursts,
+against 128 in 9, because the rows are written as one run that starts inside
+its first beat (Stores: sequencer to address generator to epilogue).
 
 The descriptor check takes two cycles. It starts in the cycle after the
 descriptor's read completes, from the words held in the prefetch slot, so that

@@ -255,7 +255,7 @@ write.
 
 | measurement | target | result | make target (test) |
 |---|---|---|---|
-| 32×32×32 INT8, dense layouts, INT32 out, to irq | ≤ 900 cycles | 863 cycles | `make test` (`latency`) |
+| 32×32×32 INT8, dense layouts, INT32 out, to irq | ≤ 900 cycles | 863 cycles at 32-byte aligned bases, 865 at unaligned bases | `make test` (`latency`) |
 | INT8, M = N = 512, K = 1,024, BF16 out, to the last irq | ≥ 85% MAC utilization | 98.8% | `make test-perf` (`utilization_bf16`) |
 | E4M3, same shape, BF16 out | ≥ 85% | 98.8% | `make test-perf` (`utilization_e4m3`) |
 | MXFP4, B transposed, same shape, BF16 out, 10% random stalls on every AXI channel | ≥ 80% | 99.1% | `make test-perf` (`utilization_mxfp4`) |
@@ -349,10 +349,6 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   pipeline to refill.
 - The descriptor prefetch holds four descriptors besides the four jobs
   inside, so up to eight entries past RING_HEAD can be read.
-- The first and last K step and the first drain word in the latency budget
-  of the Microarchitecture page come from two traces taken before the load
-  side and the write side were joined. The port handshakes and the total
-  (863 cycles) were traced on the joined design.
 - Mutant row 14 is waived, with its reason on the mutants page: eqy cannot
   show that the changed count is never used while every job is poisoned.
 
