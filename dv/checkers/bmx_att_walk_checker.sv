@@ -543,11 +543,15 @@ module bmx_att_walk_order_checker (
   assert property (offer_fire |-> page_index < pages_in);
 
   // a block that holds an appended position waits for the job's own append writes
+  logic [`BMX_ATT_POS_W-1:0] block_start;
   int unsigned block_first;
   int unsigned block_end;
   int unsigned append_first;
 
-  assign block_first = int'(u_kv.pos_reg[kv_open_v]) - 16;
+  // pos_reg has already stepped past the block and wraps to 0 after a block at the top of the
+  // position space, so the step is undone in its own width
+  assign block_start = u_kv.pos_reg[kv_open_v] - `BMX_ATT_POS_W'(`BMX_ATT_BLOCK);
+  assign block_first = int'(block_start);
   assign block_end = block_first + $countones(kv_open_mask);
   assign append_first = int'(u_job.job_lseq_reg) - int'(u_job.job_t_reg);
 
