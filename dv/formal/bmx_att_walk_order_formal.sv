@@ -202,16 +202,25 @@ module bmx_att_walk_order_formal (
     end
   end
 
-  // descriptors the host has checked, at small sizes
+  // descriptors the host has checked, at small sizes, with positions counted from 0 or, when
+  // the top bit of Lseq is set, from 2^20 - 48 so that a slice can end at the top of the
+  // position space
+  localparam [POS_W-1:0] TOP_BASE = 20'hFFFD0;
+
+  wire [POS_W-1:0] desc_base = desc_lseq[POS_W-1] ? TOP_BASE : {POS_W{1'b0}};
+  wire [POS_W-1:0] desc_s_rel = desc_s - desc_base;
+  wire [POS_W-1:0] desc_lseq_rel = desc_lseq - desc_base;
+  wire [  POS_W:0] desc_end = {1'b0, desc_s} + {1'b0, desc_l};
+
   always @(*) begin
     if (ctx_valid) begin
       assume (ctx_desc[1:0] != 2'd3 && ctx_desc[`BMX_ATT_DESC_D] != 2'd3);
       assume (ctx_desc[`BMX_ATT_DESC_P] <= 3'd1);
       assume (ctx_desc[`BMX_ATT_DESC_G] != 5'd0 && ctx_desc[`BMX_ATT_DESC_G] <= 5'd2);
       assume (desc_t != 5'd0 && desc_t <= 5'd2);
-      assume (desc_s[3:0] == 4'd0 && desc_s <= 20'd32);
+      assume (desc_s[3:0] == 4'd0 && desc_s_rel <= 20'd32);
       assume (desc_l != 20'd0 && desc_l <= 20'd32);
-      assume (desc_lseq <= 20'd96 && desc_s + desc_l <= desc_lseq);
+      assume (desc_lseq_rel <= 20'd96 && desc_end <= {1'b0, desc_lseq});
       assume (desc_lseq >= {15'd0, desc_t});
     end
   end
@@ -248,9 +257,10 @@ module bmx_att_walk_order_formal (
   end
 
   // appended positions of the job under the walker that the opened block holds
-  wire [POS_W-1:0] block_first = s_reg[current] + {{(POS_W - 7) {1'b0}}, opened_reg[kv_open_v], 4'd0};
-  wire [POS_W-1:0] block_end = block_first + {{(POS_W - 5) {1'b0}}, mask_rows};
-  wire holds_appended = append_reg[current] && (block_end > append_first_reg[current]);
+  wire [POS_W:0] block_first = {1'b0, s_reg[current]} +
+      {{(POS_W - 6) {1'b0}}, opened_reg[kv_open_v], 4'd0};
+  wire [POS_W:0] block_end = block_first + {{(POS_W - 4) {1'b0}}, mask_rows};
+  wire holds_appended = append_reg[current] && (block_end > {1'b0, append_first_reg[current]});
 
   always @(posedge clk) begin
     if (rst_n && !init_reg) begin
