@@ -706,7 +706,9 @@ The sizes and assumptions are these.
 - The walker's order task reads the whole ``bmx_att_walk`` for two jobs in
   tag order, from a free first tag and context, without poison or flush.
   The descriptors are checked ones at small sizes (S ≤ 32, L ≤ 32,
-  Lseq ≤ 96, T ≤ 2, G ≤ 2, P of 16 or 32, any format and D). The outputs of
+  Lseq ≤ 96, T ≤ 2, G ≤ 2, P of 16 or 32, any format and D), with S and
+  Lseq counted from 0 or, when the top bit of Lseq is set, from 2^20 − 48,
+  so that a slice can end at the top of the position space. The outputs of
   the block table unit that end a job or deliver pages (``page_reserve``,
   ``page_valid``, ``done``, ``idle``), every output of the page unit and of
   the completion unit are cut to free signals, which allows every behaviour
