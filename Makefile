@@ -75,16 +75,14 @@ test-att-perf:
 test-att-model:
 	BENCH=att-model PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/att_tb_model dv/tests/cases/att_model.list $(JOBS)
 
-# both engines against the same bar; ATT_COVERAGE_STRICT=0 reports the
-# attention engine's figures without failing on them
-ATT_COVERAGE_STRICT ?= 1
-
+# both engines against the same bar, with only the cover points that
+# dv/coverage_waivers.tsv names left unhit
 coverage:
 	ls $(BUILD)/unit/*/coverage.*.dat >/dev/null 2>&1 || COVERAGE=1 dv/scripts/run_unit.sh $(BUILD)/unit $(JOBS)
 	COVERAGE=1 REUSE=1 MISSING=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/tb <(cat dv/tests/cases/long.list dv/tests/cases/regress.list) $(JOBS)
 	COVERAGE=1 BENCH=att REUSE=1 MISSING=1 PARALLEL=$(TEST_JOBS) dv/scripts/run_tests.sh $(BUILD)/att_tb <(cat dv/tests/cases/att_long.list dv/tests/cases/att_regress.list) $(JOBS)
 	set -o pipefail; python3 scripts/coverage_report.py $(BUILD)/unit $(BUILD)/tb --att $(BUILD)/att_tb \
-	  $(if $(filter 0,$(ATT_COVERAGE_STRICT)),--att-advisory) --missed $(BUILD)/coverage_missed.txt | tee $(BUILD)/coverage.txt
+	  --missed $(BUILD)/coverage_missed.txt | tee $(BUILD)/coverage.txt
 
 # SymbiYosys proofs at small sizes, four tasks at a time
 formal:

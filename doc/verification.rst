@@ -640,7 +640,12 @@ has no line of its own. A branch point is one arm of an ``if``, ``else``,
 points of every unit and of the whole design. The target fails below it, and
 it fails for a unit that has no coverage data.
 The FIFO, the RAM wrappers, the K panel table and the top level are reported
-together as common.
+together as common. The FP32 rounding module (``bmx_fp32_round``), which the
+attention engine's score path also instantiates, is counted with the row
+accumulate units, whose conversion stage holds it in the matrix engine. Every
+other module that the two engines share is counted in the matrix engine's
+unit of its name prefix. The target fails when a file of ``rtl/`` maps to a
+unit that its engine does not report.
 
 The cover points are every ``cover property`` in ``dv/checkers/`` and every
 bin of the testbench's covergroups, counted from the coverage data because
@@ -648,9 +653,15 @@ bin of the testbench's covergroups, counted from the coverage data because
 instances is one point, hit if any instance reaches it. A point that is never
 hit fails the target.
 
-Exclusions are listed in ``dv/coverage_waivers.tsv`` as a file pattern, a
-pattern of the source line and the reason, and are applied by the report step.
-No logic is removed for them.
+Exclusions are listed in ``dv/coverage_waivers.tsv``, one row each with its
+kind, a file pattern, a pattern and the reason, and are applied by the report
+step. No logic is removed for them. A ``lines`` row leaves out the line and
+branch points whose source line matches its pattern. A ``cover`` row waives
+one cover point, whose name (the label of a cover statement, or the path of a
+covergroup bin) matches its pattern in full, and never a line or a branch.
+The report lists every waived point with its reason, also when it was hit,
+and fails when a ``cover`` row matches no point of the coverage data or more
+than one. The matrix engine has no waived cover point.
 
 One exclusion is in force. The entries of the generated K panel table
 (``bmx_kp_table.v``, 400 points) are constants chosen by block shape, format

@@ -4,6 +4,7 @@
 import argparse
 import collections
 import fnmatch
+import glob
 import os
 import re
 import sys
@@ -16,20 +17,32 @@ UNITS = {"matrix": ["host", "seq", "agen", "axi", "spad", "array", "racc", "epi"
 TITLES = {"matrix": "matrix engine", "att": "attention engine"}
 
 
+def engine_of(source):
+    return "att" if source.startswith("rtl/bmx_att_") else "matrix"
+
+
 def unit_of(name):
     parts = os.path.basename(name)[4:-2].split("_")
     if parts[0] == "att":
         return parts[1] if parts[1] in UNITS["att"] else "common"
     if parts[0] in ("top", "fifo", "ram", "kp"):
         return "common"
-    return {"mac": "array", "row": "racc"}.get(parts[0], parts[0])
+    # the FP32 rounding stage is shared with the attention score path, and is counted where the
+    # matrix engine places it, in the conversion of the row accumulate units
+    return {"mac": "array", "row": "racc", "fp32": "racc"}.get(parts[0], parts[0])
+
+
+def unlisted():
+    """Files of rtl/ whose unit is not one that their engine reports."""
+    files = sorted(os.path.relpath(path, ROOT) for path in glob.glob(os.path.join(ROOT, "rtl", "*.v")))
+    if not files:
+        sys.exit("no Verilog files under %s" % os.path.join(ROOT, "rtl"))
+    return [source for source in files if unit_of(source) not in UNITS[engine_of(source)]]
 
 
 def counted(engine, source):
     """Whether a source file's lines and branches count for the engine."""
-    if not source.startswith("rtl/"):
-        return False
-    return source.startswith("rtl/bmx_att_") == (engine == "att")
+    return source.startswith("rtl/") and engine_of(source) == engine
 
 
 def cover_source(engine, source):
@@ -70,13 +83,31 @@ def points(files):
 
 
 def waivers():
+    """Line rules (file glob, pattern of the source line, reason) and cover point waivers."""
     rules = []
+    covers = []
     with open(WAIVERS) as handle:
-        for line in handle:
-            if line.strip() and not line.startswith("#"):
-                pattern, text, reason = line.rstrip("\n").split("\t")
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) != 4 or fields[0] not in ("lines", "cover") or not fields[3].strip():
+                sys.exit("%s:%d: expected kind (lines or cover), file glob, pattern and reason" % (WAIVERS, number))
+            kind, pattern, text, reason = fields
+            if kind == "lines":
                 rules.append((pattern, re.compile(text), reason))
-    return rules
+            else:
+                covers.append({"where": "%s:%d" % (os.path.basename(WAIVERS), number), "glob": pattern,
+                               "name": re.compile(text), "reason": reason, "matched": []})
+    return rules, covers
+
+
+def cover_waiver(cover_rules, source, name):
+    """The waiver that names one cover point, if any."""
+    for rule in cover_rules:
+        if fnmatch.fnmatch(source, rule["glob"]) and rule["name"].fullmatch(name):
+            return rule
+    return None
 
 
 def data_files(folders):
@@ -97,18 +128,25 @@ def data_files(folders):
     return files
 
 
-def report(engine, files, rules, sources, missed):
+def report(engine, files, rules, cover_rules, sources, missed):
     """Prints one engine's figures and returns whether it meets the bar."""
     counts = points(files)
     figures = collections.defaultdict(lambda: [0, 0, 0, 0])
     waived = collections.Counter()
     covers = {}
+    cover_waived = {}
     lines = collections.defaultdict(int)
     for (source, line, column, kind, name, span), count in sorted(counts.items()):
         if kind in ("user", "covergroup"):
             if cover_source(engine, source):
-                label = "%s:%d %s" % (source, line, name if kind == "covergroup" else "")
-                covers[label.strip()] = covers.get(label.strip(), 0) + count
+                label = ("%s:%d %s" % (source, line, name)).strip()
+                covers[label] = covers.get(label, 0) + count
+                point = name.split()[-1] if kind == "covergroup" and name.strip() else name
+                rule = cover_waiver(cover_rules, source, point)
+                if rule:
+                    cover_waived[label] = rule
+                    if label not in rule["matched"]:
+                        rule["matched"].append(label)
             continue
         if not counted(engine, source):
             continue
@@ -161,12 +199,15 @@ def report(engine, files, rules, sources, missed):
     for reason, number in sorted(waived.items()):
         print("waived %d points: %s" % (number, reason))
     hit = sum(1 for count in covers.values() if count)
-    print("cover points: %d of %d hit" % (hit, len(covers)))
+    print("cover points: %d of %d hit, %d waived" % (hit, len(covers), len(cover_waived)))
     if not covers:
         print("    no cover points in the coverage data")
         good = False
     for label, count in sorted(covers.items()):
-        if not count:
+        if label in cover_waived:
+            print("    %s: %s (%s: %s)" % ("waived but hit" if count else "waived", label,
+                                         cover_waived[label]["where"], cover_waived[label]["reason"]))
+        elif not count:
             print("    not hit: %s" % label)
             good = False
     print("%s coverage %s\n" % (TITLES[engine], "met" if good else "short"))
@@ -177,22 +218,28 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folders", nargs="+", help="folders searched for the matrix engine's coverage.dat files")
     parser.add_argument("--att", action="append", default=[], help="folder of the attention engine's runs")
-    parser.add_argument("--att-advisory", action="store_true",
-                        help="report the attention engine's figures without failing on them")
     parser.add_argument("--missed", help="file that lists every line and branch not reached")
     args = parser.parse_args()
-    rules = waivers()
+    rules, cover_rules = waivers()
     sources = {}
     missed = []
-    failed = not report("matrix", data_files(args.folders), rules, sources, missed)
+    failed = False
+    for source in unlisted():
+        print("%s maps to unit %s, which the %s does not report" % (source, unit_of(source),
+                                                                  TITLES[engine_of(source)]))
+        failed = True
+    failed |= not report("matrix", data_files(args.folders), rules, cover_rules, sources, missed)
     if not args.att:
         print("attention engine: no coverage folder given")
         failed = True
     else:
-        good = report("att", data_files(args.att), rules, sources, missed)
-        if args.att_advisory:
-            print("the attention engine's figures are advisory (ATT_COVERAGE_STRICT=0) and do not fail the target")
-        failed |= not good and not args.att_advisory
+        failed |= not report("att", data_files(args.att), rules, cover_rules, sources, missed)
+    # a waiver names exactly one cover point, and that point must be in the data
+    for rule in cover_rules:
+        if len(rule["matched"]) != 1:
+            print("%s names %d cover points in the coverage data, not one: %s" % (
+                rule["where"], len(rule["matched"]), " ".join(rule["matched"]) or rule["name"].pattern))
+            failed = True
     if args.missed:
         with open(args.missed, "w") as handle:
             handle.writelines(item + "\n" for item in missed)
