@@ -251,10 +251,8 @@ buffer shows as AW handshakes that stop with no W beat taken and fewer than
 8 bursts in flight, because a burst's address is issued only once all its
 beats are inside the engine.
 
-Not yet verified at the top level: line, branch and cover point coverage of
-the attention RTL. Each ``att_order_*``, ``att_error_*``, ``att_rollback_*``
-and ``att_full_*`` test runs on one seed, and each error test fails one
-access per round.
+Each ``att_order_*``, ``att_error_*``, ``att_rollback_*`` and ``att_full_*``
+test runs on one seed, and each error test fails one access per round.
 
 Unit testbenches
 ----------------
@@ -369,6 +367,86 @@ with two compile jobs, and its runs took about 3 s (softmax) and 9 s
 The softmax bench counts the blocks in which a row that has seen only −inf
 scores sees only −inf again (m = m' = −inf), where the specification gives
 c = EXP2(−inf, −inf) = 0.
+
+Coverage
+--------
+
+``make coverage`` reports the attention engine with the script, rules and
+90% bar of the matrix engine (Verification, Coverage). Its line and branch
+figures cover ``rtl/bmx_att_*.v`` from the runs of the attention regression
+and long lists, and the modules that it shares with the matrix engine are
+counted there. Its cover points are the cover statements of
+``dv/checkers/bmx_att_*_checker.sv`` and the covergroup bins of ``dv/att/``.
+The entries and default arms of the generated exp2 and reciprocal tables
+(194 points) are left out, because each entry is a constant written by
+``scripts/gen_att_tables.py`` and every index has an entry.
+
+The figures below come from the report of the 68 runs of the regression and
+long lists on the design as it stands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - Host interface
+     - 68 of 68 (100%)
+     - 22 of 22 (100%)
+   * - Sequencer
+     - 60 of 60 (100%)
+     - 41 of 41 (100%)
+   * - Walker
+     - 658 of 658 (100%)
+     - 257 of 257 (100%)
+   * - KV buffer
+     - 354 of 354 (100%)
+     - 173 of 173 (100%)
+   * - Score unit
+     - 321 of 321 (100%)
+     - 104 of 104 (100%)
+   * - Softmax unit
+     - 285 of 285 (100%)
+     - 83 of 83 (100%)
+   * - Value unit
+     - 254 of 254 (100%)
+     - 76 of 76 (100%)
+   * - Output unit
+     - 410 of 415 (98.8%)
+     - 234 of 241 (97.1%)
+   * - Common (top level, fixed-point conversion, tables less their entries)
+     - 11 of 11 (100%)
+     - 4 of 4 (100%)
+   * - Total
+     - 2,421 of 2,426 (99.8%)
+     - 994 of 1,001 (99.3%)
+
+239 of the 249 cover points are hit. The other ten are the only cover points
+waived, each by a ``cover`` row of ``dv/coverage_waivers.tsv`` that gives its
+reason, and any other point that is not hit fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+   * - ``error_cg.access.k_read``
+     - An error response on a K read of a cache row that an append job
+       rewrites, the only K rows that the memory model names
+   * - ``c_k_late`` (KV buffer)
+     - A K beat committed in the last cycle of the commit bound
+   * - ``c_k_forward``, ``c_v_forward`` (KV buffer)
+     - A read served from the write pool of either ring, which the walker's
+       announcement after the commit time rules out at the top level
+   * - ``c_k_pool_three``, ``c_v_pool_three`` (KV buffer)
+     - Three beats waiting in the write pool of either ring
+   * - ``c_drop``, ``c_drop_open`` (output unit)
+     - A queued write header, or an open burst, of a job poisoned while its
+       writes are formed
+   * - ``c_four_tags`` (sequencer)
+     - Four tags in use
+   * - ``c_two_errors`` (sequencer)
+     - Two error reports in one cycle
 
 Cover points
 ------------
