@@ -80,6 +80,15 @@ def command(scratch, row, jobs):
                 handle.write("[%s]\nread -sv -I%s/rtl/include %s/rtl/bmx_*.v\nprep -top %s\n\n" % (side, ROOT, tree, top))
             handle.write("[strategy sat]\nuse sat\ndepth 5\n")
         return "eqy -f -j 2 mutant.eqy -d eqy", ["eqy/PASS"]
+    if words[:2] == ["waived", "sby"]:
+        # the miter instantiates the shipped module as <module>_gold and the mutated one as <module>_mutant
+        module = os.path.splitext(row["file"])[0]
+        for side, tree in (("gold", ROOT), ("mutant", scratch)):
+            with open(os.path.join(tree, "rtl", row["file"])) as handle:
+                text = re.sub(r"^module %s\b" % module, "module %s_%s" % (module, side), handle.read(), flags=re.M)
+            with open(os.path.join(scratch, "%s_%s.v" % (module, side)), "w") as handle:
+                handle.write(text)
+        return "TMPDIR=/tmp sby -f --prefix sby %s" % words[2], []
     if words[0].startswith("dv/unit/"):
         unit = words[0].split("/")[2]
         line = "BUILD=%s/obj sh %s/%s %s" % (scratch, scratch, words[0], " ".join(words[1:]))
@@ -141,6 +150,10 @@ def mutate_and_run(row, args):
         shutil.rmtree(os.path.join(scratch, folder), ignore_errors=True)
     if row["test"].startswith("eqy"):
         return ("equivalent" if status == 0 and built else "error"), note
+    if row["test"].startswith("waived sby"):
+        with open(os.path.join(scratch, "run.log")) as log:
+            proved = status == 0 and "DONE (PASS" in log.read()
+        return ("waived" if proved else "failed"), note
     if not built:
         return "error", "build failed"
     with open(os.path.join(scratch, "run.log")) as log:
