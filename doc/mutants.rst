@@ -143,8 +143,12 @@ run for seconds. ``--opt`` sets another level for every top-level build. The
 compiler calls go through ccache. The generated model of the whole design
 changes with each mutant, so only a part of the objects are found in the cache
 (about two fifths of the compiler calls of the attention runs recorded below).
-A row whose test is ``waived`` is not run, and its reason is given below. At
-most two rows may be waived. One line is printed per mutant with its
+A row whose test is ``waived`` is not run, and its reason is given below. A
+row whose test is ``waived sby <file>`` has its reason proved by that
+SymbiYosys file. The shipped module and the mutated copy are written beside
+the copy as ``<module>_gold`` and ``<module>_mutant``, every task of the file
+is run, and the row counts as waived only if all of them pass, otherwise as
+failed. At most two rows may be waived. One line is printed per mutant with its
 wall-clock seconds, and the run ends with ``N passed, N failed``, where passed
 counts killed, equivalent and waived mutants.
 
@@ -255,7 +259,8 @@ drawn from the same stratum (control, other units).
      - seq
      - good record count cleared in every flush and while an abort is held
        (``bmx_seq_fail.v``)
-     - waived (reason below), ``error_record_owed`` passes with it
+     - waived (reason below, proved by its miter), ``error_record_owed``
+       passes with it
    * - 16
      - racc
      - subnormal shift clamp > to >= (``bmx_fp32_round.v``)
@@ -358,21 +363,28 @@ abort is held. Neither changes what a job sees:
   poisoned job through the gate or the fence, and that flush clears the count
   in both versions.
 
-A SymbiYosys miter of the design's and the mutant's ``bmx_seq_fail``, with
-``bmx_host_comp`` and ``bmx_seq_tags``, proves the following with ``abc pdr``.
-Every other output of the module is the same in both (the done code and
-response whenever a done is offered), no good record is owed at a flush
-without an abort, and the two counts differ only while an abort is held, when
-the sequencer can take no job and every job inside is poisoned. The miter
-offers jobs only while the host hands them over, as the descriptor fetch does,
-and assumes of the AXI master only what the first point states. Every other
-input is free. Its cover run reaches a flush without an abort, counts that
-differ, and a good job after them. That the drain and the load walker hold no
-entry of a job outside these tags rests on the flush, which empties them, and
-is not part of the proof. The miter is not part of ``make formal``. eqy cannot
-prove the row, because the count itself differs while an abort is held, and on
-the same three modules it reports the partition ``records_next`` as not
-proved.
+``make mutants`` proves this argument as the row's test. Its SymbiYosys miter
+(``dv/formal/mutants``, ``abc pdr``) holds the design's and the mutant's
+``bmx_seq_fail`` together with ``bmx_host_comp`` and ``bmx_seq_tags``. It
+proves that every other output of the module is the same in both (the done
+code and response whenever a done is offered), that no good record is owed at
+a flush without an abort, and that the two counts differ only while an abort
+is held, when the sequencer can take no job and every job inside is poisoned.
+The miter offers jobs only while the host hands them over, as the descriptor
+fetch does, and assumes two things of the AXI master: the units are never idle
+while the host waits for a record's response, and a record offered while they
+are idle is taken in the same cycle. Both were checked by reading
+``bmx_axi_wr`` and are not proved. Its ``write_idle`` needs an empty record
+stage (which is when ``rec_ready`` is high), no burst waiting for its response
+and no record response still to be passed on. Every other input is free. Its
+cover task, which must also pass, reaches a flush without an abort, counts
+that differ, and a good job after them. That the drain and the load walker
+hold no entry of a job outside these tags rests on the flush, which empties
+them, and is not part of the proof. With either assumption removed the proof
+failed on ``a_differ_abort``, which shows that it compares the two designs.
+eqy cannot prove the row, because the count itself differs while an abort is
+held, and on the same three modules it reports the partition ``records_next``
+as not proved.
 
 ``error_record_owed`` drives the first point at the ports. The first job's
 record response is held 800 cycles, and the second job fails on an A read,

@@ -140,6 +140,11 @@ include the Yosys steps. The whole target took 1 minute 33 seconds. An earlier
 run at a load average of 32, with a limit of 240 seconds, timed out four tasks,
 so the limit is 600 seconds.
 
+The miter of matrix mutant row 14 in ``dv/formal/mutants`` is not a task of
+``make formal``, because it needs the mutated copy of ``bmx_seq_fail``.
+``make mutants`` runs it as that row's test (see Mutation testing, Matrix
+engine results).
+
 On the shared machine abc pdr did not converge within five minutes on the
 sequencer, the AXI master or the drain, so their tasks are bounded. Twenty
 cycles from reset reach one complete job of one tile and the loads and compute
