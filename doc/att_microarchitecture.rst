@@ -168,7 +168,10 @@ Sequencer to every unit
        context ``ctx_ctx``
    * - ``poison[3:0]``
      - Level per tag. Units start no new work of a poisoned tag and drop its
-       queued work. Work already handed to the AXI master finishes.
+       queued work. Issued bursts finish, and the AXI master drops the read
+       requests and cancels the write bursts of the tag that it holds but has
+       not issued (Microarchitecture, Writes: epilogue and host to AXI
+       master).
    * - ``flush``
      - Pulse once all units have been idle for five cycles after an error or
        abort. Units clear their job state and queues, not their memories.
@@ -207,10 +210,11 @@ Sequencer, walker and output unit
    * - ``ctx_free_valid``, ``ctx_free_ctx``
      - out to seq
      - Pulse: the context may be given to a new job
-   * - ``rdone_*``, ``wr_pending[3:0]``
+   * - ``rerr_*``, ``wr_pending[3:0]``
      - axi to seq
-     - Read completions, whose errors fail the tag with the code of their
-       destination, and the write bursts pending per tag
+     - Error beats, which fail the tag with the code of their destination
+       two or three cycles after the beat's R handshake, whatever the timing
+       of the rest of the burst, and the write bursts pending per tag
 
 Walker, KV buffer, score and value units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -372,7 +376,8 @@ registered and offered with code 0. Both ``wdone_valid`` and the fall of
 comes one cycle later, so the history is what keeps a job from completing
 ahead of its own write error.
 
-A read error takes the code of its destination (0x11 to 0x15 for
+A read error is taken from ``rerr_valid``, one pulse per error beat, and
+takes the code of its destination (0x11 to 0x15 for
 destinations 1 to 5), a page error 0x16 with an OKAY response and a write
 error ``werr_code``. Destination 0 and errors of a tag that is not valid are
 ignored. In one cycle the oldest tag wins, and on one tag a read error wins
@@ -897,7 +902,8 @@ accumulator writes go to its own context, which is never read. The output unit
 commits no beat of a poisoned tag, sends the committed beats of an open burst
 under a drop header, issues no further read, and sends no ``odone``, ``ctx_free`` or ``append_done`` for the job. A queued
 header of a poisoned job carries ``wq_drop`` from the cycle after the poison
-bit rises, so a header accepted in the cycle the bit rises is written.
+bit rises, and a header that the AXI master accepted without it is cancelled
+there and answered with OKAY.
 
 Latency budget
 --------------

@@ -68,12 +68,11 @@ Job context, poison and flush
    * - ``poison[3:0]``
      - seq
      - Level, one bit per tag. Units start no new work for a poisoned tag and
-       drop queued work of that tag. Work already handed to the AXI port
-       finishes. The AXI master takes the level through a register, so it
-       can still issue one burst of the tag in the cycle the bit rises, and
-       that burst finishes like any other. The epilogue takes it through a
-       register for ``wq_drop``, so a burst header of the tag that is accepted
-       in the cycle the bit rises is written.
+       drop queued work of that tag. Issued bursts finish, and the AXI master
+       drops the read requests and cancels the write bursts of the tag that
+       it holds but has not issued. The master takes the level through a
+       register, so it can still present one burst of the tag in the cycle
+       after the bit rises, and that burst finishes like any other.
    * - ``flush``
      - seq
      - Pulse once every unit reports idle after an error. Units clear their
@@ -121,8 +120,9 @@ Host and sequencer
    * - ``seq_error``
      - seq to host
      - Level: an error or an abort is being handled. It rises in the cycle
-       after the error response (or ``job_abort``) and falls once the error
-       done has been taken (or the abort's flush is over).
+       after ``rerr_valid`` or the ``wdone_valid`` of an error response (or
+       ``job_abort``) and falls once the error done has been taken (or the
+       abort's flush is over).
 
 The host validates a descriptor before handing it over. A malformed
 descriptor, or one whose read failed, is never handed over. The host waits for
@@ -139,10 +139,10 @@ which restarts at RING_HEAD.
 The slots that discarded jobs leave are not filled again before the halt.
 The host issues no descriptor read while ``seq_error`` is high, which it
 takes through a register, so a read can still be issued in the cycle of the
-error response and the cycle after, before the first job is discarded. A read
+error report and the cycle after, before the first job is discarded. A read
 already on offer stays on offer until it is accepted, and its data is stored
-as usual, so ``axi_idle`` rises once it returns. A descriptor read error
-response and a failed check stop fetching inside the host from the next
+as usual, so ``axi_idle`` rises once it returns. The ``rerr_valid`` of a
+descriptor read and a failed check stop fetching inside the host from the next
 cycle, and a completion record write error stops it through the host's abort
 states. At most eight entries past RING_HEAD are therefore read at any time,
 and the error done waits only for reads already issued, whatever software
@@ -302,9 +302,19 @@ Read data and completions: AXI master to units
      - The request's destination, first destination address and tag
    * - ``rdone_resp[1:0]``
      - OKAY, or the first error response of any beat of the request
+   * - ``rerr_valid``
+     - Pulse: a beat with SLVERR or DECERR has passed the capture stage, one
+       pulse per error beat, two or three cycles after its R handshake
+   * - ``rerr_dest[2:0]``, ``rerr_job[1:0]``, ``rerr_resp[1:0]``
+     - Destination and tag of the beat's request, and the beat's response
 
 Words of a request to the scratchpad arrive in request order. Requests on
 different IDs interleave word by word.
+
+The sequencer and the host act on read errors from ``rerr_valid`` and use
+``rdone`` only to count completions, because the slave may hold back the rest
+of a failing burst for any time. A beat of a request cut short by poison is not
+reported.
 
 A beat reaches ``rw_valid`` three cycles after its R handshake, through the
 capture, realignment and byte shift stages. In the capture stage every read ID
@@ -371,7 +381,15 @@ skips the uncommitted rest of the row. An open burst always has at least one
 committed beat, so a drop header never claims zero beats. A header of a job
 poisoned while it waits in the epilogue is sent with ``wq_drop`` as well, from
 the cycle after the poison bit rises. Only ``wq_drop`` of an offered header may
-change, never its length. A header the master has already accepted is written.
+change, never its length.
+
+A header that the master accepted without ``wq_drop`` is cancelled if its tag
+is poisoned (through the master's poison register) when it reaches the head of
+the header queue. It waits there for its beats and until every issued burst
+has its response, then its beats are discarded and ``wdone_valid`` answers it
+with OKAY in place of a write response. The pending count of its tag and the
+order of ``wdone_valid`` therefore stay as if it had been written, and no B
+response can meet the cancel because none is outstanding.
 
 Compute: sequencer to scratchpad
 --------------------------------
