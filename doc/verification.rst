@@ -98,20 +98,24 @@ Model checking), not by a proof.
        ``a_read_idle``: an idle port owes no completion except to a request
        of a poisoned job, which may be dropped. ``a_read_progress``: once
        every issued burst has been answered, an open request completes
-       within 4 cycles.
+       within 4 cycles. ``a_rerr_owed``, ``a_rerr_resp``: an error beat is
+       reported for an open request of its destination and tag, with an
+       error response.
      - bmc
      - 12 cycles
      - PASS
-     - 81
+     - 109
    * - ``bmx_axi_write`` (``bmx_axi``)
      - ``a_wdone_owed``: every write response matches an open burst of its
        tag. ``a_pending``: ``wr_pending`` is high exactly while a burst of the
        tag waits for its response. ``a_write_idle``: an idle port owes no
        response. ``a_rec_done_owed``: a record response only for a record.
+       ``a_cancel_poisoned``: a write burst is cancelled only for a poisoned
+       tag and only while no burst is outstanding.
      - bmc
      - 20 cycles
      - PASS
-     - 9
+     - 15
    * - ``bmx_row_acc`` (``bmx_row_acc``)
      - ``a_rmw_read_phase``, ``a_rmw_write_phase``: the accumulator read in
        frame phase 6 and its write in phase 0, for any grouping of sums 32 or
@@ -191,6 +195,8 @@ of ``dv/checkers``, which every top-level test runs under Verilator with
      - ``a_rdone_owed``, ``a_wdone_owed``, ``a_pending_bursts`` (AXI)
    * - ``a_write_idle``, ``a_rec_done_owed``
      - ``a_idle`` (AXI), ``a_rec_done_expected`` (host)
+   * - ``a_rerr_owed``, ``a_rerr_resp``, ``a_cancel_poisoned``
+     - ``a_rerr_report``, ``a_rerr_beat``, ``a_cancel`` (AXI)
    * - ``a_rmw_read_phase``, ``a_rmw_write_phase``, ``a_port_exclusive``
      - ``a_read_phase``, ``a_write_phase``, ``a_port_exclusive`` (row unit)
    * - ``a_read_owned``, ``a_read_once``, ``a_done_all``, ``a_read_phase``
@@ -214,8 +220,8 @@ write path changed, with the same results. No fault was planted for
 ``a_read_idle``, ``a_read_progress``, ``a_write_idle``, ``a_rec_done_owed``,
 ``a_bank_write_read_b``, ``a_read_owned`` (scratchpad and drain),
 ``a_rmw_write_phase``, ``a_done_all``, ``a_done_owed``, ``a_ep_owed``,
-``a_words_held`` and ``a_idle_drained``, so these have been shown to hold
-but not to fail.
+``a_words_held``, ``a_idle_drained`` and ``a_rerr_resp``, so these have been
+shown to hold but not to fail.
 
 .. list-table::
    :header-rows: 1
@@ -263,6 +269,12 @@ but not to fail.
    * - ``bmx_axi``
      - record responses are also reported as data responses
      - ``a_wdone_owed``, ``a_pending`` (5)
+   * - ``bmx_axi``
+     - an error beat is reported with the tag of the word stage
+     - ``a_rerr_owed`` (8)
+   * - ``bmx_axi``
+     - a burst is cancelled while earlier bursts wait for their responses
+     - ``a_cancel_poisoned`` (4)
    * - ``bmx_row_acc``
      - the alignment delay is one cycle off
      - ``a_rmw_read_phase``, ``a_port_exclusive`` (9)

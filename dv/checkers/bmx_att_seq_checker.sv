@@ -200,6 +200,15 @@ module bmx_att_seq_checker (
   assert property (done_valid && (done_code != `BMX_ERR_NONE) |->
                    ((done_code >= `BMX_ATT_ERR_TABLE_READ) && (done_code <= `BMX_ATT_ERR_PAGE)) ||
                    ((done_code >= `BMX_ATT_ERR_O_WRITE) && (done_code <= `BMX_ATT_ERR_APPEND_WRITE)));
+  // an error beat or a page failure poisons its job in the next cycle
+  a_error_beat_poison :
+  assert property (rerr_error && tag_valid[rerr_job] && (state <= 2'd1) |=> poison[$past(
+      rerr_job
+  )]);
+  a_page_poison :
+  assert property (perr_valid && tag_valid[perr_job] && (state <= 2'd1) |=> poison[$past(
+      perr_job
+  )]);
   a_rerr_dest :
   assert property (rerr_valid |-> rerr_dest <= `BMX_ATT_DEST_APPEND);
   a_werr_code :

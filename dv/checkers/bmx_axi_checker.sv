@@ -60,6 +60,10 @@ module bmx_axi_checker #(
     input logic rdone_valid,
     input logic [`BMX_JOB_W-1:0] rdone_job,
     input logic [`BMX_DEST_W-1:0] rdone_dest,
+    input logic rerr_valid,
+    input logic [`BMX_DEST_W-1:0] rerr_dest,
+    input logic [`BMX_JOB_W-1:0] rerr_job,
+    input logic [`BMX_RESP_W-1:0] rerr_resp,
 
     input logic                        wq_valid,
     input logic                        wq_ready,
@@ -423,6 +427,66 @@ module bmx_axi_checker #(
       axi_idle |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && read_total == 0 &&
       write_out == 0);
 
+  // error beats: a beat reaches the beat stage at most two cycles after its
+  // handshake, and an error there is reported in the next cycle unless its
+  // request was cut short by poison
+  a_beat_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> ##[1:2] u_rd_data.beat_go);
+  logic [`BMX_RESP_W+`BMX_JOB_W+`BMX_DEST_W-1:0] beat_q;
+
+  always @(posedge clk) begin
+    beat_q <= {u_rd_data.s1_resp_reg, u_rd_data.beat_job, u_rd_data.beat_dest};
+  end
+
+  a_rerr_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rd_data.beat_go && u_rd_data.s1_resp_reg[1] && !u_rd_data.truncated |=>
+      rerr_valid && {rerr_resp, rerr_job, rerr_dest} == beat_q);
+  a_rerr_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) rerr_valid |-> $past(
+      u_rd_data.beat_go && u_rd_data.s1_resp_reg[1]
+  ));
+
+  // poison: no request of a tag is newly presented once its poison has been
+  // high two cycles back, and a cancelled write burst waits for every response
+  logic [`BMX_JOBS-1:0] poison_q1;
+  logic [`BMX_JOBS-1:0] poison_q2;
+  logic [`BMX_JOB_W-1:0] ar_job_q;
+  logic ar_host_q;
+  logic [`BMX_JOB_W-1:0] aw_job_q;
+  logic aw_data_q;
+  logic ar_held_q;
+  logic aw_held_q;
+
+  always @(posedge clk) begin
+    poison_q1 <= poison;
+    poison_q2 <= poison_q1;
+    ar_held_q <= m_axi_arvalid && !m_axi_arready;
+    aw_held_q <= m_axi_awvalid && !m_axi_awready;
+    if (u_rd_issue.pick) begin
+      ar_job_q  <= u_rd_issue.pick_ctx[u_rd_issue.C_JOB+:`BMX_JOB_W];
+      ar_host_q <= u_rd_issue.pick_ctx[u_rd_issue.C_DEST+:`BMX_DEST_W] == `BMX_DEST_DESC;
+    end
+    if (u_wr.issue) begin
+      aw_job_q  <= u_wr.hdr_job;
+      aw_data_q <= u_wr.issue_data;
+    end
+  end
+
+  wire ar_new = m_axi_arvalid && !ar_held_q;
+  wire aw_new = m_axi_awvalid && !aw_held_q;
+
+  a_poisoned_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_new && !ar_host_q |-> !poison_q2[ar_job_q]);
+  a_poisoned_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_new && aw_data_q |-> !poison_q2[aw_job_q]);
+  a_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_wr.cancel_data |-> u_wr.poison[u_wr.hdr_job] && !u_wr.hdr_drop && write_out == 0 &&
+      !b_fire);
+
   // coverage
   c_double :
   cover property (@(posedge clk) disable iff (!rst_n) u_rd_data.beat_go && u_rd_data.double);
@@ -442,6 +506,10 @@ module bmx_axi_checker #(
       wq_valid && wq_ready && beats_in >= beats_headed + int'(wq_len) + 1);
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) u_wr.drop_data);
+  c_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) u_wr.cancel_data);
+  c_rerr :
+  cover property (@(posedge clk) disable iff (!rst_n) rerr_valid);
 
 endmodule
 

@@ -315,6 +315,14 @@ module bmx_seq_checker (
   a_ld_half_unread :
   assert property (ld_valid |-> !reading_reg[ld_half]);
 
+  // an error beat poisons its job in the next cycle, so that the AXI master
+  // raises no request of it or of a later job from the cycle after that
+  a_error_beat_poison :
+  assert property (rerr_valid && (rerr_dest != `BMX_DEST_DESC) && tag_valid[rerr_job] &&
+                   (state <= 2'd1) |=> poison[$past(
+      rerr_job
+  )]);
+
   // error responses seen by each job since it was accepted
   logic [`BMX_JOBS-1:0] error_reg;
   logic [`BMX_JOBS-1:0] error_now;

@@ -471,6 +471,8 @@ module bmx_axi_formal (
 
   // write bursts of each tag between header and response
   reg [3:0] writes_reg[0:JOBS-1];
+  wire write_cancel = dut.u_wr.cancel_data;
+  wire [JOB_W-1:0] cancel_job = dut.u_wr.hdr_job;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -493,6 +495,13 @@ module bmx_axi_formal (
       // every read completion belongs to an open request, and each request
       // gets one within a bound once its bursts are answered
       a_rdone_owed : assert (!rdone_valid || req_hit != {REQS{1'b0}});
+      // an error beat is reported for an open request and with an error code
+      a_rerr_owed :
+      assert (!rerr_valid || ((req_valid_reg[0] && req_dest_reg[0] == rerr_dest &&
+                                req_job_reg[0] == rerr_job) ||
+                               (req_valid_reg[1] && req_dest_reg[1] == rerr_dest &&
+                                req_job_reg[1] == rerr_job)));
+      a_rerr_resp : assert (!rerr_valid || rerr_resp[1]);
       a_rw_owed :
       assert (!rw_valid || (req_valid_reg[0] && req_dest_reg[0] == rw_dest) ||
                           (req_valid_reg[1] && req_dest_reg[1] == rw_dest));
@@ -510,6 +519,9 @@ module bmx_axi_formal (
                                            writes_reg[2] == 4'd0 && writes_reg[3] == 4'd0 &&
                                            !rec_out_reg));
       a_rec_done_owed : assert (!rec_done_valid || rec_out_reg);
+      // a cancelled burst is of a poisoned job, and is answered with nothing outstanding
+      a_cancel_poisoned :
+      assert (!write_cancel || (dut.poison_reg[cancel_job] && aw_out_reg == 4'd0 && !b_fire));
     end
   end
 

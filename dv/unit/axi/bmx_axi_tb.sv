@@ -277,7 +277,8 @@ module bmx_axi_tb;
              reads.dropped);
     $display("%s seed %0d: %0d bursts, %0d records, %0d rready-low cycles, %0d resets", test,
              cfg.seed, writes.wdones, writes.recs_done, reads.doubles, resets);
-    $display("%s seed %0d: %0d bursts cancelled by poison", test, cfg.seed, writes.poison_drops);
+    $display("%s seed %0d: %0d error beats reported, %0d bursts cancelled by poison", test,
+             cfg.seed, reads.error_reports, writes.poison_drops);
     if (reset_test) begin
       $display("%s seed %0d: %0d requests lost to reset, %0d offers taken in the first cycle",
                test, cfg.seed, reads.lost, reads.first_cycle_taken + writes.first_cycle_taken);

@@ -319,6 +319,7 @@ package bmx_axi_tb_pkg;
     int targets[$];
     int received;
     logic [1:0] expect_resp;
+    int error_beats;
     bit poisoned;
     bit finished;
   endclass
@@ -340,6 +341,8 @@ package bmx_axi_tb_pkg;
     int words_checked;
     int errors_seen;
     int doubles;
+    int error_reports;
+    int reports[int];
     int lost;
     int first_cycle_taken;
     int errors;
@@ -356,6 +359,7 @@ package bmx_axi_tb_pkg;
     function void clear();
       owner.delete();
       live.delete();
+      reports.delete();
       rq_offer = null;
       dq_offer = null;
       dq_passed = 0;
@@ -395,14 +399,15 @@ package bmx_axi_tb_pkg;
       longint unsigned first;
       int beats;
       r.expect_resp = OKAY;
+      r.error_beats = 0;
       first = r.addr & ~64'd31;
       beats = (int'(r.addr & 31) + r.bytes + 31) / 32;
       for (int i = 0; i < beats; i++) begin
         logic [`BMX_RESP_W-1:0] resp;
         resp = beat_resp(first + 32 * longint'(i), cfg.read_err_permille);
         if (is_error(resp)) begin
-          r.expect_resp = resp;
-          break;
+          if (!is_error(r.expect_resp)) r.expect_resp = resp;
+          r.error_beats++;
         end
       end
     endfunction
@@ -536,6 +541,16 @@ package bmx_axi_tb_pkg;
              ));
       end
       if (is_error(r.expect_resp)) errors_seen++;
+      // every error beat of a request is reported before its completion
+      if (!r.poisoned && r.error_beats > 0) begin
+        int k2;
+        k2 = key(r.dest, r.job);
+        if (!reports.exists(k2) || reports[k2] < r.error_beats) begin
+          fail($sformatf("request %0d completed before its error beats were reported", r.index));
+        end else begin
+          reports[k2] -= r.error_beats;
+        end
+      end
       r.finished = 1;
       finished++;
       release_req(r);
@@ -608,7 +623,24 @@ package bmx_axi_tb_pkg;
       vif.rq_wrap_bank <= rq_offer.wrap_bank[2:0];
     endfunction
 
+    // an error beat is reported for a request of its destination and job
+    function void check_error();
+      bit owed;
+      owed = 0;
+      error_reports++;
+      foreach (live[i]) begin
+        if (live[i].dest == int'(vif.rerr_dest) && live[i].job == int'(vif.rerr_job) &&
+            (live[i].error_beats > 0 || live[i].poisoned)) begin
+          owed = 1;
+        end
+      end
+      if (!owed) fail($sformatf("error beat for dest %0d job %0d", vif.rerr_dest, vif.rerr_job));
+      if (!is_error(vif.rerr_resp)) fail("error beat reported with OKAY");
+      reports[key(int'(vif.rerr_dest), int'(vif.rerr_job))]++;
+    endfunction
+
     function void step();
+      if (vif.rerr_valid) check_error();
       if (vif.rw_valid) check_word();
       if (vif.rdone_valid) check_done();
       if (!vif.m_axi_rready) doubles++;
@@ -705,6 +737,8 @@ package bmx_axi_tb_pkg;
     int beats_needed;
     int pend[4];
     int poison_drops;
+    bit aw_held;
+    logic [3:0] poison_seen[3];
     int data_aw_since_rec;
     bit rec_open;
     int worst_rec_ahead;
@@ -738,6 +772,8 @@ package bmx_axi_tb_pkg;
       beats_in = 0;
       beats_needed = 0;
       foreach (pend[i]) pend[i] = 0;
+      foreach (poison_seen[i]) poison_seen[i] = '0;
+      aw_held = 0;
       data_aw_since_rec = 0;
       rec_open = 0;
     endfunction
@@ -882,6 +918,19 @@ package bmx_axi_tb_pkg;
           void'(rec_wait.pop_front());
         end
       end
+
+      // a burst of a tag poisoned for the last three cycles is not newly presented
+      if (vif.m_axi_awvalid && !aw_held && by_addr.exists(vif.m_axi_awaddr)) begin
+        wr_burst b;
+        b = by_addr[vif.m_axi_awaddr];
+        if (poison_seen[0][b.job] && poison_seen[1][b.job] && poison_seen[2][b.job]) begin
+          fail($sformatf("burst %0d of poisoned job %0d presented", b.index, b.job));
+        end
+      end
+      aw_held = vif.m_axi_awvalid && !vif.m_axi_awready;
+      poison_seen[2] = poison_seen[1];
+      poison_seen[1] = poison_seen[0];
+      poison_seen[0] = vif.poison;
 
       // an address goes out only once its beats are inside, and records pass held bursts
       if (vif.m_axi_awvalid && vif.m_axi_awready) begin
