@@ -84,6 +84,12 @@ ifneq ($(filter $(UNIT),bmx_spad bmx_racc bmx_row_acc bmx_epi bmx_axi),)
 export CORE_UTILIZATION = 30
 endif
 
+# detailed routing of the host and the address generators needed 8 to 12 GB
+# with thousands of violations at 40 %, from local congestion
+ifneq ($(filter $(UNIT),bmx_agen bmx_host),)
+export CORE_UTILIZATION = 30
+endif
+
 # full-size top for make synth: the repeated units come from their own runs
 REPEATED_UNITS = bmx_mac_cell bmx_row_acc bmx_array_collect bmx_epi_convert bmx_epi_c_convert
 ifeq ($(UNIT),bmx_top)
