@@ -159,6 +159,11 @@ measurements.
    * - ``att_append``, ``att_random_append``
      - Append, including an append job after another and appended positions
        that the job reads
+   * - ``att_position_top``, ``att_position_top_slices``
+     - Jobs at the top of the position space in every KV format: an append
+       job with T = 2, Lseq = 2^20 − 5 and S = 2^20 − 16, a job at
+       S = 2^20 − 32 with Lseq = 2^20 − 1, and a causal T = 16 job ending at
+       Lseq = 2^20 − 1
    * - ``att_malformed``
      - Every validation code (0x01 to 0x05), including review case A4, with
        no byte of memory changed, the error record, the halt and the resume
@@ -183,6 +188,14 @@ measurements.
        every read and the response of every write issued before it, and no
        request may follow it for 1,500 cycles. After the resume the two jobs
        behind it and a new batch must run correctly.
+   * - ``att_error_early_beat``
+     - Two BF16 jobs (D = 128, P = 32, G = 2, T = 1, L = Lseq = 256) behind
+       one RING_TAIL write, with reads of 20 to 250 cycles interleaved across
+       IDs. Beat 0 of an 8-beat Q read, and of a 16-beat K or V run, answers
+       SLVERR or DECERR, and the rest of that burst is held back 120 to 300
+       cycles. No request of either job may be newly offered more than 5
+       cycles after the error beat's handshake (Attention engine interface,
+       Errors). The outcome is then checked as for ``att_error_q``.
    * - ``att_error_o``, ``att_error_stats``, ``att_error_append_write``
      - The same for the O, statistics and append writes (0x18 to 0x1A)
    * - ``att_error_record``

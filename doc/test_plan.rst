@@ -176,8 +176,10 @@ Tests
        ring set up without reset starts at entry 0
    * - ``latency``
      - Dense 32×32×32 INT8, INT32 output, 200-cycle reads and 50-cycle write
-       responses, timed from the ``RING_TAIL`` write to ``irq``. Prints
-       ``LATENCY`` and fails above 900 cycles.
+       responses, timed from the ``RING_TAIL`` write to ``irq``, once at
+       32-byte aligned bases and once with A at 0x10000033, B at 0x11000032
+       and C at 0x1200000F. Prints ``LATENCY`` and fails if either job
+       takes more than 900 cycles.
    * - ``utilization``, ``utilization_bf16``, ``utilization_e4m3``,
        ``utilization_mxfp4``
      - M = N = 512, K = 1,024, 200-cycle reads and 50-cycle write responses,
@@ -278,6 +280,14 @@ Tests
        memory, before its response and the interrupt, with 250-cycle
        reads. The resume is taken and the discarded jobs run without a
        second one.
+   * - ``axi_error_early_beat``, ``axi_error_early_beat_decerr``
+     - Two 64×64×256 INT8 jobs behind one RING_TAIL write. Beat 0 to 4 of
+       a 16-beat read of the first job answers SLVERR (DECERR) and the rest
+       of that burst is held back 120 to 300 cycles while other IDs return
+       data. No request of either job may be newly offered more than 5
+       cycles after the error beat's handshake (Interface specification,
+       Errors). Then the error record, the halt, the resume and both jobs
+       again.
    * - ``error_record_owed``
      - SLVERR on an A read of the second job while the first job's record
        response is held 800 cycles, so every read has returned before that

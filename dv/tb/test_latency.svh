@@ -1,9 +1,6 @@
 class test_latency extends test_base;
-  bit with_unaligned;
-
-  function new(env e, string name, bit with_unaligned = 1);
+  function new(env e, string name);
     super.new(e, name);
-    this.with_unaligned = with_unaligned;
   endfunction
 
   virtual function void configure();
@@ -20,14 +17,10 @@ class test_latency extends test_base;
     longint unaligned;
     e.setup_ring(2);
     timed_job(0, 0, 0, aligned);
-    if (!with_unaligned) begin
-      $display("LATENCY aligned %0d", aligned);
-    end else begin
-      timed_job(64'h1000_0033, 64'h1100_0032, 64'h1200_000F, unaligned);
-      $display("LATENCY aligned %0d unaligned %0d", aligned, unaligned);
-      if (unaligned > 900)
-        tb_error($sformatf("unaligned latency %0d cycles, target 900", unaligned));
-    end
+    timed_job(64'h1000_0033, 64'h1100_0032, 64'h1200_000F, unaligned);
+    $display("LATENCY aligned %0d unaligned %0d", aligned, unaligned);
+    if (unaligned > 900)
+      tb_error($sformatf("unaligned latency %0d cycles, target 900", unaligned));
     if (aligned > 900) tb_error($sformatf("aligned latency %0d cycles, target 900", aligned));
   endtask
 

@@ -16,7 +16,6 @@ class test_select;
       "malformed": t = test_malformed::new(e, name);
       "ring_setup": t = test_ring_setup::new(e, name);
       "latency": t = test_latency::new(e, name);
-      "latency_aligned": t = test_latency::new(e, name, 0);
       "utilization": t = test_utilization::new(e, name, IN_INT8, OUT_INT32, 0, 0, 85);
       "utilization_bf16": t = test_utilization::new(e, name, IN_INT8, OUT_BF16, 0, 0, 85);
       "utilization_e4m3": t = test_utilization::new(e, name, IN_E4M3, OUT_BF16, 0, 0, 85);
