@@ -35,16 +35,17 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang $(INC) -f rtl/bmx.f --top bmx_top; script syn/elab.ys"
 	yosys -q -l $(BUILD)/elab/att_yosys.log -p "read_slang $(INC) -f rtl/bmx_att.f --top bmx_att_top; script syn/elab.ys"
 
-# the unit testbenches and the two regressions run side by side; the
-# attention lists take about 300 s of simulation in all, so one of the
-# TEST_JOBS slots finishes them before the matrix regression on the others
+# the unit testbenches and the two regressions run side by side. The matrix
+# bench build followed by poison_sweep is the critical path, so the unit
+# testbenches and the attention regression run at a lower priority to leave
+# that test a core of its own.
 ATT_TEST_JOBS ?= 1
 MATRIX_TEST_JOBS ?= $(shell echo $$(( $(TEST_JOBS) > 1 ? $(TEST_JOBS) - $(ATT_TEST_JOBS) : 1 )))
 
 test:
-	@$(MAKE) --no-print-directory test-unit & unit=$$!; \
+	@nice -n 5 $(MAKE) --no-print-directory test-unit & unit=$$!; \
 	$(MAKE) --no-print-directory test-top TEST_JOBS=$(MATRIX_TEST_JOBS) & matrix=$$!; \
-	$(MAKE) --no-print-directory test-att TEST_JOBS=$(ATT_TEST_JOBS) & attention=$$!; \
+	nice -n 5 $(MAKE) --no-print-directory test-att TEST_JOBS=$(ATT_TEST_JOBS) & attention=$$!; \
 	status=0; wait $$unit || status=1; wait $$matrix || status=1; wait $$attention || status=1; exit $$status
 
 # every testbench is built with coverage counters, so make coverage reads
