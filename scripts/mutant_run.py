@@ -62,6 +62,20 @@ def seeds(bench):
     return found
 
 
+def rtl_files(scratch, bench):
+    """The shipped file list, taken from the mutated copy. The testbench is read from the repository, because its
+    generated code names its source paths and would otherwise differ in every row and miss the compiler cache."""
+    name = "bmx_att.f" if bench == "att" else "bmx.f"
+    files = []
+    with open(os.path.join(ROOT, "rtl", name)) as handle:
+        for line in handle:
+            word = line.split("#")[0].strip()
+            if word and not word.startswith(("+incdir", "-I")):
+                files.append(os.path.join(scratch, word))
+    # one file a line, as the test script's checker selection for the attention bench expects
+    return "\n".join(files)
+
+
 # a hung mutant is caught by the testbench's watchdogs: the cycle limit at about six
 # times the longest top-level test of the table (int8_blocks, 68,000 cycles), and
 # the idle limit, cycles without a transfer on either port
@@ -92,12 +106,12 @@ def command(scratch, row, jobs):
         # watchdog ends a hung mutant long before their completion waits
         with open(os.path.join(scratch, "cases.list"), "w") as handle:
             handle.writelines("%s %s +IDLE_CYCLES=%d\n" % (name, known[name], IDLE_CYCLES) for name in words)
-        line = "BENCH=att TEST_TIMEOUT=3000 dv/scripts/run_tests.sh tb cases.list %d" % jobs
+        line = "BENCH=att TEST_TIMEOUT=3000 %s/dv/scripts/run_tests.sh tb cases.list %d" % (ROOT, jobs)
         return line, ["tb/obj/Vtb_att_top"]
     with open(os.path.join(scratch, "cases.list"), "w") as handle:
         handle.writelines("%s %s +MAX_CYCLES=%d +IDLE_CYCLES=%d\n" % (name, known[name], MAX_CYCLES, IDLE_CYCLES)
                           for name in words)
-    line = "TEST_TIMEOUT=3000 dv/scripts/run_tests.sh tb cases.list %d" % jobs
+    line = "TEST_TIMEOUT=3000 %s/dv/scripts/run_tests.sh tb cases.list %d" % (ROOT, jobs)
     return line, ["tb/obj/Vtb_top"]
 
 
@@ -119,8 +133,11 @@ def mutate_and_run(row, args):
     if note == "line gone":
         return "error", note
     line, products = command(scratch, row, args.build_jobs)
+    # Verilator writes its headers just before the compile, so their times are left out of the cache's checks or
+    # ccache takes them as too new for its direct mode
     environment = dict(os.environ, COVERAGE="", CCACHE_DIR=os.path.join(args.build, "ccache"), CCACHE_BASEDIR=args.build,
-                       CCACHE_NOHASHDIR="1")
+                       CCACHE_NOHASHDIR="1", CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime",
+                       RTL_FILES=rtl_files(scratch, row["bench"]))
     if shutil.which("ccache"):
         environment["OBJCACHE"] = "ccache"
     # the top-level tests of a mutant run for seconds, so an unoptimized build is faster overall
