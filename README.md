@@ -159,9 +159,8 @@ is checked byte for byte against the engine's reference model and again in
 float64 with NumPy and ml-dtypes. The tests of the known-issues lists
 (`dv/tests/cases/known.list` and `att_known.list`) run first and are reported
 without failing the target, and the long lists start before the regression
-lists. Of the `TEST_JOBS` simulation slots the attention regression takes one
-(`ATT_TEST_JOBS`) and the matrix regression the rest, because the attention
-lists take about 300 s of simulation in all.
+lists, the matrix one with its longest test first. Of the `TEST_JOBS` simulation slots the attention
+regression takes one (`ATT_TEST_JOBS`) and the matrix regression the rest.
 
 Every testbench is built with coverage counters, and `make coverage` reports
 line and branch coverage per unit and the cover points of each engine from
@@ -184,49 +183,74 @@ mutants` applies each row of `dv/tests/cases/mutants.tsv` and
 testing).
 
 `.ci/run` starts `make lint`, `make elab` and `make formal` beside `make
-test`, followed by `make coverage`. It also starts `make mutants` at once with
-`nice -n 10`, so that the mutant builds take the cores that the regressions
-leave idle, above all in the tail of the long tests. Each target writes its
-own log under `build/ci/`, and the logs are printed at the end with each
-target's time and status. The run fails if any target fails.
+test` with `nice -n 5`, followed by `make coverage`. It also starts `make
+mutants` at once with `nice -n 10`, so that the mutant builds take the cores
+that the regressions leave idle. Within `make test` the unit testbenches and
+the attention regression run with `nice -n 5` as well. The critical path of
+the run is the matrix testbench build followed by `poison_sweep`, whose 180
+error points take longer than the rest of the matrix regression, and the
+priorities leave that test a core of its own. The mutant runner reads the
+testbench from the repository and only the design from the mutated copy, so
+that with ccache a top-level row compiles again only the object group that
+holds the changed design code. Each target writes its own log under
+`build/ci/`, and the logs are printed at the end with each target's time and
+status. The run fails if any target fails.
 
-The parts of a CI run were measured one by one on a machine that three
-OpenROAD layout runs and other engineers' builds and simulations shared, at a
-load average of 20 to 29 on 8 cores (about 9 for the attention bench build),
-so wall-clock times there are three to six times the CPU times. CPU time is
-the sum over every process of the step.
+The parts of the test phase were measured one by one with `/usr/bin/time` on
+an 8-core machine that OpenROAD layout runs and other engineers' builds and
+simulations shared, at a load average of 15 to 26, so wall-clock times were
+two to five times the CPU times. CPU time is the sum over every process of
+the step, and for a test the simulator's own figure. Each step ran the
+commands of the named target with 2 compile jobs and at most 2 tests at once,
+and the mutant rows ran one at a time through the `make mutants` runner, the
+first pair without their test. Under this load CPU time runs above that of a
+quiet machine, because `poison_sweep` alone took more CPU time here than the
+whole `make test` of the last whole run below took in wall time.
 
-| step | CPU time | wall time |
+| step (target) | CPU time | wall time |
 |---|---|---|
-| `make lint` | 72 s | 464 s |
-| `make elab` | 107 s | 626 s |
-| matrix testbench build with coverage (`-O1`, 2 compile jobs) | 408 s | 1,637 s |
-| attention testbench build with coverage (`-O1`, 2 compile jobs) | 181 s | 291 s |
-| attention testbench build for a mutant (`-O0`, no coverage, no ccache) | 110 s | 493 s |
-| attention regression and long lists, 29 tests, 3 at once | 242 s | 561 s |
-| longest attention tests: `att_random_long` 32 and 31 | 55 s and 52 s | 359 s and 348 s |
-| next longest: `att_malformed`, `att_long_*` | 10 to 14 s each | 53 to 69 s |
-| one attention mutant, build (`-O0`, ccache) and test | | 96 to 907 s, the longest for mutants that hang until the 300,000-cycle completion wait |
+| matrix testbench build with coverage (`-O1`, 2 compile jobs, `make test-top`) | 658 s | 775 s |
+| its Verilator conversion | 69 s | 62 s |
+| the larger of its two compile groups | 294 s | 649 s |
+| attention testbench build, the same (`make test-att`) | 437 s | 1,039 s |
+| `poison_sweep` 1, 174 of its 180 points before the 3,600 s limit (`make test-top`) | about 1,200 s | 3,600 s |
+| `random_long` 201 and `random_errors_long` 301 | 194 s and 144 s | 880 s and 578 s |
+| the other 75 matrix tests timed, 2 at once | 1,406 s, at most 95 s each | |
+| float64 check of one matrix test | about 2 s | 9 to 12 s |
+| attention long list, 5 tests, 1 at once (`make test-att`) | 287 s, 106 and 107 s for `att_random_long` | |
+| attention mutant rows 1 and 2 with the testbench copied per row, build only (`-O0`, 2 compile jobs), empty and warm cache | 165 s and 147 s | 367 s and 316 s |
+| attention mutant rows 2 and 4 with the testbench read from the repository, build and test, empty and warm cache (`make mutants`) | 188 s and 97 s | 127 s and 81 s |
+| matrix mutant rows 13 and 33, the same | 425 s and 236 s | 374 s and 195 s |
+
+With the copied testbench the warm cache served only the Verilator runtime
+(5 of 12 compiles), because the generated testbench code names the path of
+its sources. Reading it from the repository, the warm attention row hit 10
+of 12 and the warm matrix row 8 of 14, and only the object groups that hold
+the design code were compiled again. All four rows were killed by their
+tests, as in the mutant tables.
+
+On 8 idle cores the test phase is therefore about the matrix build (its
+conversion, largest compile group and link, with `JOBS` compile groups in
+CI) plus the CPU time of `poison_sweep`. The 77 other matrix tests timed add
+up to 1,744 s of CPU time, about 290 s on the six other slots. Not timed were
+the unit testbenches, the last 15 matrix regression tests (the `poison_aw_*`
+and `poison_w_*` tests and nine `random_*` seeds), the 64 tests of the
+attention regression list, a build with `JOBS=8` compile groups or with
+`-O2`, lint, elab, formal and a whole `.ci/run` with these priorities.
 
 A hung attention mutant could cost more than its build, because the
 unoptimized mutant build simulates about 2,200 cycles per CPU second (the
 regression's `-O1` build about 7,800) and the tests wait up to 2,000,000
-cycles for a completion. Both testbenches now share the idle watchdog, and
-the mutant runner gives every row `+IDLE_CYCLES=20000`, so a hang ends after
-20,000 cycles without a transfer. In the whole run below most attention rows
-took 45 to 73 s each, and the first four, which built at low priority beside
-the regressions with an empty compiler cache, about 680 s. The unit
-testbenches, `make
-formal`, the matrix regression's tests and the matrix mutants were not timed
-for this breakdown. A whole `.ci/run` on a clean clone then took 1,556 s on
-this 8-core machine, with one Yosys synthesis run beside it at low
-priority: lint 253 s, elab 277 s, test 903 s, coverage 10 s and formal 602 s,
-all within the 1,556 s of the mutants (60 rows, every one killed or waived).
-Its formal phase failed on two proof file lists that predated the shared
-sequencer and rounding modules. They were fixed after that run, and `make
-formal` alone then passed 20 of 20 tasks. Before the attention mutants a full
-`.ci/run` took 2,421 s on a quiet 8-core machine (test 1,412 s, mutants
-782 s).
+cycles for a completion. Both testbenches share the idle watchdog, and the
+mutant runner gives every row `+IDLE_CYCLES=20000`, so a hang ends after
+20,000 cycles without a transfer. The last whole `.ci/run` on a clean clone
+was timed with the testbench copied per mutant and without these priorities.
+It took 1,556 s on an 8-core machine with one Yosys synthesis run beside it
+at low priority: lint 253 s, elab 277 s, test 903 s, coverage 10 s and formal
+602 s, all within the 1,556 s of the mutants (60 rows, every one killed or
+waived). Its formal phase failed on two proof file lists that predated the
+shared sequencer and rounding modules. They were fixed after that run, and
+`make formal` alone then passed 20 of 20 tasks.
 
 Outside CI, `make test-perf` and `make test-att-perf` run the utilization
 and read-port measurements, `make model` runs the three Murphi models
