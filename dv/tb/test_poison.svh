@@ -19,10 +19,19 @@ class test_poison extends test_base;
   int points_run;
   int offsets_seen[int];
 
+  // the sweep's points are dealt round robin to parts that run in
+  // parallel; a point's response, shape and skip follow its place in the
+  // whole sweep, so every split runs the same points
+  int part;
+  int parts = 1;
+
   // offsets from covered_first to covered_last are left to the regression
   function new(env e, string name, string anchor_names, string source_names, int first_offset,
-               int last_offset, string fill_names, int covered_first = 1, int covered_last = 0);
+               int last_offset, string fill_names, int covered_first = 1, int covered_last = 0,
+               int part = 0, int parts = 1);
     super.new(e, name);
+    this.part = part;
+    this.parts = parts;
     this.covered_first = covered_first;
     this.covered_last  = covered_last;
     foreach (anchor_names[i]) begin
@@ -62,6 +71,7 @@ class test_poison extends test_base;
     points = 0;
     for (int offset = first_offset; offset <= last_offset; offset++) if (!covered(offset)) points++;
     points = points * anchors.size() * sources.size() * fills.size();
+    points = (points + parts - 1) / parts;
     e.memory.read_latency = 30;
     e.memory.read_jitter = 4;
     e.memory.write_latency = 16;
@@ -126,7 +136,8 @@ class test_poison extends test_base;
     e.builder.next_free = region_start;
   endtask
 
-  task run_point(axi_memory::anchor_e anchor, source_e source, int offset, int fill, bit both);
+  task run_point(int index, axi_memory::anchor_e anchor, source_e source, int offset, int fill,
+                 bit both);
     job jobs[$];
     job target;
     longint unsigned addr;
@@ -143,14 +154,14 @@ class test_poison extends test_base;
     string response;
     string fill_kind;
 
-    resp = points_run % 2 ? 2'b11 : 2'b10;
+    resp = index % 2 ? 2'b11 : 2'b10;
     response = resp == 2'b10 ? "SLVERR" : "DECERR";
     channel = anchor == axi_memory::ANCHOR_AW ? "AW" : "W";
-    c_input = (points_run / 2) % 2;
-    shape = points_run % 3;
+    c_input = (index / 2) % 2;
+    shape = index % 3;
     // a held C input beat stops the drain within a few rows, so no C burst
     // is skipped for it
-    skip = source == FROM_WRITE ? (points_run / 3) % 3 : (points_run / 3) % 4;
+    skip = source == FROM_WRITE ? (index / 3) % 3 : (index / 3) % 4;
     if (source == FROM_READ && c_input) skip = 0;
     errors_before = e.errors_seen;
     hits_before = e.memory.error_hits;
@@ -224,7 +235,7 @@ class test_poison extends test_base;
     offsets_seen[difference] = 1;
     tb_info($sformatf(
             "point %0d: %s on the %s, %s anchor, offset %0d, fill %0d%s, skip %0d: error taken %0d cycles after the %s handshake, %0d beats of issued bursts waiting",
-            points_run,
+            index,
             response,
             kind,
             channel,
@@ -249,6 +260,8 @@ class test_poison extends test_base;
   endtask
 
   virtual task body();
+    int index;
+    index = 0;
     e.setup_ring(4);
     region_start = e.builder.next_free;
     keep_regions = e.memory.regions.size();
@@ -257,9 +270,11 @@ class test_poison extends test_base;
         foreach (fills[f])
           for (int offset = first_offset; offset <= last_offset; offset++) begin
             if (covered(offset)) continue;
-            run_point(anchors[a], sources[s], offset, fills[f], fill_both[f]);
+            index++;
+            if ((index - 1) % parts != part) continue;
+            run_point(index - 1, anchors[a], sources[s], offset, fills[f], fill_both[f]);
             if (error_count != 0) begin
-              tb_error($sformatf("sweep stopped at point %0d", points_run));
+              tb_error($sformatf("sweep stopped at point %0d", index - 1));
               return;
             end
           end

@@ -76,7 +76,10 @@ class test_select;
       "poison_w_write": t = test_poison::new(e, name, "w", "w", -6, 3, "0f");
       "poison_w_read": t = test_poison::new(e, name, "w", "r", -6, 3, "0f");
       "poison_w_next_read": t = test_poison::new(e, name, "w", "n", -6, 3, "0f");
-      "poison_sweep": t = test_poison::new(e, name, "aw", "wrn", -14, 10, "0f", -6, 3);
+      "poison_sweep_1", "poison_sweep_2", "poison_sweep_3", "poison_sweep_4", "poison_sweep_5",
+          "poison_sweep_6":
+      t = test_poison::new(e, name, "aw", "wrn", -14, 10, "0f", -6, 3,
+                           name.substr(13, 13).atoi() - 1, 6);
       default: t = random_tests::create(name, e);
     endcase
     return t;
