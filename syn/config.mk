@@ -77,6 +77,8 @@ endif
 # longer die edge than 40 % utilization gives
 ifeq ($(UNIT),bmx_att_seq)
 export CORE_UTILIZATION = 25
+export PRE_CTS_TCL = $(BMX_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BMX_ROOT)/syn/hold_buffers.tcl
 endif
 
 # units made mostly of macros need room around them

@@ -171,10 +171,11 @@ attention engine's figures cover `rtl/bmx_att_*.v` from the attention
 regression, with the cover statements of `dv/checkers/bmx_att_*_checker.sv`
 and the covergroup bins of `dv/att/att_coverage.svh`. A failed run's counts
 are left out, and every exclusion is listed with its reason in
-`dv/coverage_waivers.tsv`. The target fails when a unit of either engine is
-below 90% of its lines or branches or a cover point is not hit.
-`ATT_COVERAGE_STRICT=0` keeps the attention figures advisory, and the lines
-and branches not reached are listed in `build/coverage_missed.txt`.
+`dv/coverage_waivers.tsv`, cover points one by one. The target fails when a
+unit of either engine has no counts or is below 90% of its lines or branches,
+when a cover point that is not waived is not hit, and when a file of `rtl/`
+belongs to no unit that the report lists. The lines and branches not reached
+are listed in `build/coverage_missed.txt`.
 `make formal` runs the SymbiYosys proofs of both engines (Verification and
 Attention engine verification, Formal proofs), and reports the tasks of the
 known-issues list `dv/formal/bmx_att_known.list` without failing. `make
@@ -313,7 +314,7 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 | Decode, L = 4,096, R = 8, D = 64, E4M3, P = 16, vLLM layout with eight heads in each token slot (2-beat rows), review case A6 | | 93.4% | `make test-att-perf` (`att_vllm_d64_perf`) |
 | L = 64, R = 8, D = 128, E4M3, BF16 out, to irq | ≤ 1,800 cycles | 1,901 cycles (missed) | `make test` (`att_latency`, known-issues list) |
 | Line and branch coverage of `rtl/bmx_att_*.v`, every unit (exp2 and reciprocal table entries excluded), from the regression and long lists | ≥ 90% each | lowest unit: output, 98.8% of lines, 97.1% of branches; total 99.8% and 99.3% | `make coverage` |
-| Attention cover points (checker cover statements and covergroup bins) | every one hit | 239 of 249 (missed, Known issues) | `make coverage` |
+| Attention cover points (checker cover statements and covergroup bins) | every one hit | 239 of 249, the other 10 waived by name (Known issues) | `make coverage` |
 | Attention mutants, 30 rows | every one killed or proved equivalent, at most two waived | 29 killed, 1 waived (row 30, reason on the mutants page) | `make mutants` |
 | Ordering model, three jobs on one page, 864 job shapes | no error, no deadlock, within 5 minutes | 2,478,012 states, no error, liveness holds, in 82 s; finds the deadlock of review case A2 with the last-V rule removed | `make model` |
 | SymbiYosys proofs, 12 tasks (4 unbounded, 8 bounded at 16 to 24 cycles) | every task PASS | 12 of 12 PASS, in a `make formal` run of both engines (20 of 20) beside a CI run's mutants, the longest `bmx_att_out_gate` 214 s, `bmx_att_seq` and `bmx_att_walk_addr` 103 s each | `make formal` |
@@ -374,8 +375,12 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 - The descriptor prefetch holds four descriptors besides the four jobs
   inside, and RING_HEAD moves only when the head job's record has its
   response, so entries up to RING_HEAD + 8 can be read.
-- Mutant row 14 is waived, with its reason on the mutants page: eqy cannot
-  show that the changed count is never used while every job is poisoned.
+- Mutant row 14 is waived, with its reason on the mutants page. It changes
+  the count of good records owed only at a flush without an abort, where the
+  count is already zero, or while an abort is held and every job is
+  poisoned. No test can tell it apart and eqy cannot prove it. A SymbiYosys
+  miter that `make mutants` runs for the row proves the argument, with two
+  assumptions on the AXI master's write side that rest on reading its RTL.
 
 ### Attention engine
 
@@ -419,10 +424,11 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   and checker covers of the KV buffer (a beat committed at its last allowed
   cycle, a read forwarded from the write pool of either ring, three beats in
   either pool), of the output unit (a dropped write and a drop opened) and
-  of the sequencer (four tags in use, two errors in one cycle). CI therefore
-  runs `make coverage` with `ATT_COVERAGE_STRICT=0`, which reports the
-  attention figures without failing on them. Lines and branches meet 90% in
-  every unit.
+  of the sequencer (four tags in use, two errors in one cycle). Each is
+  waived by name with its reason in `dv/coverage_waivers.tsv`, and no test
+  aims at them. The K read error bin is out of reach because the testbench
+  names a read K only on rows that an append rewrites. Lines and branches
+  meet 90% in every unit.
 - Attention mutant row 30 (the page span's carry-save term) is waived, because
   no test reaches the case that tells it apart (Mutation testing).
 - Of the attention units only the sequencer has passed `make pnr` (Physical
