@@ -687,8 +687,8 @@ so an entry is data rather than a branch of logic. The behavioural model of
 the RAM wrappers needs no exclusion, and their macro branch is not compiled
 for simulation.
 
-The figures below come from one ``make coverage`` run after ``make test``,
-which merges the unit testbenches and the regression and long lists (133
+The figures below come from the coverage report of one ``make test`` run,
+which merges the unit testbenches and the regression and long lists (143
 coverage files), on the design as it stands.
 
 .. list-table::
@@ -698,17 +698,17 @@ coverage files), on the design as it stands.
      - Lines
      - Branches
    * - Host interface
-     - 327 of 334 (97.9%)
-     - 209 of 213 (98.1%)
+     - 325 of 332 (97.9%)
+     - 207 of 211 (98.1%)
    * - Sequencer
-     - 568 of 568 (100%)
-     - 226 of 226 (100%)
+     - 575 of 575 (100%)
+     - 232 of 232 (100%)
    * - Address generators
      - 466 of 466 (100%)
      - 226 of 226 (100%)
    * - AXI master
-     - 380 of 380 (100%)
-     - 152 of 152 (100%)
+     - 393 of 393 (100%)
+     - 157 of 157 (100%)
    * - Scratchpad and feeders
      - 258 of 258 (100%)
      - 89 of 89 (100%)
@@ -719,19 +719,19 @@ coverage files), on the design as it stands.
      - 495 of 495 (100%)
      - 178 of 179 (99.4%)
    * - Epilogue
-     - 488 of 488 (100%)
-     - 255 of 255 (100%)
+     - 507 of 507 (100%)
+     - 263 of 263 (100%)
    * - Common (FIFO, RAM wrappers, top level, K panel table less its entries)
      - 29 of 29 (100%)
      - 21 of 21 (100%)
    * - Total
-     - 3,137 of 3,144 (99.8%)
-     - 1,397 of 1,402 (99.6%)
+     - 3,174 of 3,181 (99.8%)
+     - 1,414 of 1,419 (99.6%)
 
-All 241 cover points (the checkers' cover statements and the covergroup bins)
+All 243 cover points (the checkers' cover statements and the covergroup bins)
 are hit. The points not reached are the branch for a failed write of an error
 record and the default arm of the record state machine in ``bmx_host_comp``
 (lines 197 and 278), the branch in which a record waits for ``rec_ready``
 (line 269), one branch of the register write hold in ``bmx_host_regs`` (line
-200), and one arm of the row select of ``bmx_racc_drain`` (line 305), which
+202), and one arm of the row select of ``bmx_racc_drain`` (line 305), which
 depends on a parameter.

@@ -290,7 +290,7 @@ write.
 | 64 INT8 jobs of 128 × 128 × 64, INT32 out, queued at once | | 44.7% | `make test-perf` (`utilization_short_k`) |
 | E4M3, M = N = 512, K = 256 (one K panel per block), column scale and bias, BF16 out | | 95.2% | `make test-perf` (`utilization_e4m3_vectors_k256`) |
 | Line and branch coverage of `rtl/`, every unit (Kp table entries excluded) | ≥ 90% each | lowest unit: host, 97.9% of lines, 98.1% of branches; total 99.8% and 99.6% | `make coverage` |
-| Cover points (checker cover statements and covergroup bins) | every one hit | 241 of 241 | `make coverage` |
+| Cover points (checker cover statements and covergroup bins) | every one hit | 243 of 243 | `make coverage` |
 | SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS | 8 of 8 PASS in 61 s | `make formal` |
 | Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` |
 | Murphi message model | no error | 2,345 states, no error, in under a second | `make model` |
