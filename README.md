@@ -187,71 +187,34 @@ testing).
 test` with `nice -n 5`, followed by `make coverage`. It also starts `make
 mutants` at once with `nice -n 10`, so that the mutant builds take the cores
 that the regressions leave idle. Within `make test` the unit testbenches and
-the attention regression run with `nice -n 5` as well. The critical path of
-the run is the matrix testbench build followed by `poison_sweep`, whose 180
-error points take longer than the rest of the matrix regression, and the
-priorities leave that test a core of its own. The mutant runner reads the
-testbench from the repository and only the design from the mutated copy, so
-that with ccache a top-level row compiles again only the object group that
-holds the changed design code. Each target writes its own log under
-`build/ci/`, and the logs are printed at the end with each target's time and
-status. The run fails if any target fails.
+the attention regression run with `nice -n 5` as well. The matrix long list
+starts with the poison sweep, whose 180 error points run as six tests of 30
+points (`poison_sweep_1` to `poison_sweep_6`). A point keeps its response,
+shape and skip from its place in the whole sweep, so the six parts run the
+same points as one test would. The mutant runner reads the testbench from the
+repository and only the design from the mutated copy, so that with ccache a
+top-level row compiles again only the object group that holds the changed
+design code. Each target writes its own log under `build/ci/`, and the logs
+are printed at the end with each target's time and status. The run fails if
+any target fails.
 
-The parts of the test phase were measured one by one with `/usr/bin/time` on
-an 8-core machine that OpenROAD layout runs and other engineers' builds and
-simulations shared, at a load average of 15 to 26, so wall-clock times were
-two to five times the CPU times. CPU time is the sum over every process of
-the step, and for a test the simulator's own figure. Each step ran the
-commands of the named target with 2 compile jobs and at most 2 tests at once,
-and the mutant rows ran one at a time through the `make mutants` runner, the
-first pair without their test. Under this load CPU time runs above that of a
-quiet machine, because `poison_sweep` alone took more CPU time here than the
-whole `make test` of the last whole run below took in wall time.
-
-| step (target) | CPU time | wall time |
-|---|---|---|
-| matrix testbench build with coverage (`-O1`, 2 compile jobs, `make test-top`) | 658 s | 775 s |
-| its Verilator conversion | 69 s | 62 s |
-| the larger of its two compile groups | 294 s | 649 s |
-| attention testbench build, the same (`make test-att`) | 437 s | 1,039 s |
-| `poison_sweep` 1, 174 of its 180 points before the 3,600 s limit (`make test-top`) | about 1,200 s | 3,600 s |
-| `random_long` 201 and `random_errors_long` 301 | 194 s and 144 s | 880 s and 578 s |
-| the other 75 matrix tests timed, 2 at once | 1,406 s, at most 95 s each | |
-| float64 check of one matrix test | about 2 s | 9 to 12 s |
-| attention long list, 5 tests, 1 at once (`make test-att`) | 287 s, 106 and 107 s for `att_random_long` | |
-| attention mutant rows 1 and 2 with the testbench copied per row, build only (`-O0`, 2 compile jobs), empty and warm cache | 165 s and 147 s | 367 s and 316 s |
-| attention mutant rows 2 and 4 with the testbench read from the repository, build and test, empty and warm cache (`make mutants`) | 188 s and 97 s | 127 s and 81 s |
-| matrix mutant rows 13 and 33, the same | 425 s and 236 s | 374 s and 195 s |
-
-With the copied testbench the warm cache served only the Verilator runtime
-(5 of 12 compiles), because the generated testbench code names the path of
-its sources. Reading it from the repository, the warm attention row hit 10
-of 12 and the warm matrix row 8 of 14, and only the object groups that hold
-the design code were compiled again. All four rows were killed by their
-tests, as in the mutant tables.
-
-On 8 idle cores the test phase is therefore about the matrix build (its
-conversion, largest compile group and link, with `JOBS` compile groups in
-CI) plus the CPU time of `poison_sweep`. The 77 other matrix tests timed add
-up to 1,744 s of CPU time, about 290 s on the six other slots. Not timed were
-the unit testbenches, the last 15 matrix regression tests (the `poison_aw_*`
-and `poison_w_*` tests and nine `random_*` seeds), the 64 tests of the
-attention regression list, a build with `JOBS=8` compile groups or with
-`-O2`, lint, elab, formal and a whole `.ci/run` with these priorities.
+The poison sweep as one test took about 1,200 s of CPU time, while the 77
+other matrix tests timed with it took 1,744 s in all, about 290 s on each of
+the six other slots, so the sweep alone set the length of the test phase. Each of the six parts took 477 to 490 s of wall
+time in one `.ci/run` on an 8-core machine that six OpenROAD layout runs
+shared at a load average of 20 to 46. That run was not timed to its end. Its
+lint (886 s) and elab (984 s) passed, the unit testbenches, the 103 matrix
+regression and long tests, the early attention tests and the first 20 proof
+tasks passed, and the first eight mutant rows were killed, each cold mutant
+build taking about 2,500 s at that load. No whole `.ci/run` has been timed on
+a quiet machine since these changes.
 
 A hung attention mutant could cost more than its build, because the
 unoptimized mutant build simulates about 2,200 cycles per CPU second (the
 regression's `-O1` build about 7,800) and the tests wait up to 2,000,000
 cycles for a completion. Both testbenches share the idle watchdog, and the
 mutant runner gives every row `+IDLE_CYCLES=20000`, so a hang ends after
-20,000 cycles without a transfer. The last whole `.ci/run` on a clean clone
-was timed with the testbench copied per mutant and without these priorities.
-It took 1,556 s on an 8-core machine with one Yosys synthesis run beside it
-at low priority: lint 253 s, elab 277 s, test 903 s, coverage 10 s and formal
-602 s, all within the 1,556 s of the mutants (60 rows, every one killed or
-waived). Its formal phase failed on two proof file lists that predated the
-shared sequencer and rounding modules. They were fixed after that run, and
-`make formal` alone then passed 20 of 20 tasks.
+20,000 cycles without a transfer.
 
 Outside CI, `make test-perf` and `make test-att-perf` run the utilization
 and read-port measurements, `make model` runs the three Murphi models
