@@ -260,7 +260,7 @@ write.
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 127,321 states (41,811 of them cycle states), no error, progress holds as a liveness property, in 51 s (`make model` 92 s in all) at a load average of 12 | `make model` |
 | Full-size synthesis before placement, slow corner, 2,222 ps | finishes and is timed at full size | 2,641,641 cells, 97 macros; worst setup slack −498 ps on 20 endpoints from input ports, +995 ps in the array | `make synth` |
 | Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | host +162, sequencer +180, address generators +193, AXI master +249, scratchpad +168, epilogue +169, one row unit +589, 8 row units +185, 4 × 4 array +753 ps | `make place UNIT=<unit>` |
-| Routed unit: router violations, and worst setup and hold slack at the slow (WC) and fast (BC) corners after routing | 0 violations, every slack ≥ 0 ps | sequencer setup +165 (WC) and +674 (BC), hold +38 and +17; one row unit setup +581 and +865, hold +39 and +5; both with 0 router, slew, capacitance and fanout violations, reset check and `int8_32` pass; the other seven units not yet routed (Physical design and timing, Routing results) | `make pnr UNIT=<unit>` |
+| Routed unit: router violations, and worst setup and hold slack at the slow (WC) and fast (BC) corners after routing | 0 violations, every slack ≥ 0 ps | one row unit setup +581 (WC) and +865 (BC), hold +39 and +5, with 0 router, slew, capacitance and fanout violations, reset check and `int8_32` pass; the sequencer passed with +165, +674, +38 and +17 on its RTL before the read error change and is not routed on the current RTL; the other seven units not yet routed (Physical design and timing, Routing results) | `make pnr UNIT=<unit>` |
 
 ### Attention engine
 
@@ -305,16 +305,20 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   whose slew OpenSTA passes on. These figures are not the timing result,
   which is the placed figure of each unit (Physical design and timing,
   Full-size synthesis).
-- Release 1.0 waits for `make pnr` on every unit. The sequencer and one
-  row unit pass every check (Physical design and timing, Routing results).
-  The host and the address generators passed global routing (WC setup
-  +90 ps and +178 ps) and were stopped in detailed routing for memory, the
-  4 × 4 array passed global routing (+685 ps) and was stopped in its first
-  detailed routing iteration, the eight row units were stopped in placement,
-  and the AXI master, the scratchpad and the epilogue have not been routed
-  under the current port budget. The routed 4 × 4 array and eight row units
-  run in their unit testbenches at the laid-out size, because they cannot
-  replace their units in the full-size top.
+- Release 1.0 waits for `make pnr` on every unit. Only one row unit passes
+  every check on the current RTL (Physical design and timing, Routing
+  results). The sequencer passed every check before read errors were taken
+  from the error beat, and its run on the current RTL was stopped in
+  detailed routing. The address generators (+195 ps) and the 4 × 4 array
+  (+685 ps) passed global routing and were stopped in detailed routing, the
+  eight row units passed clock tree synthesis and were stopped in global
+  routing, and the scratchpad was stopped in global placement, each by hand
+  for time. The host, the AXI master and the epilogue have changed since
+  their last layout runs and were not run again. The scratchpad, the
+  epilogue, the AXI master and the eight row units are past 60,000 cells
+  and may have to be laid out by their submodules. The routed 4 × 4 array
+  and eight row units run in their unit testbenches at the laid-out size,
+  because they cannot replace their units in the full-size top.
 - The sequencer, the AXI master and the drain are proved only to a bounded
   depth (20 cycles, 12 for reads and 10 for writes, and 14), because abc pdr
   did not converge on them. The AXI write proof leaves out dropped bursts
@@ -395,6 +399,8 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 - Attention mutant row 30 (the page span's carry-save term) is waived, because
   no test reaches the case that tells it apart (Mutation testing).
 - Of the attention units only the sequencer has passed `make pnr` (Physical
-  design and timing, Attention units). The others have been neither placed
+  design and timing, Attention units), with WC setup +169 ps and hold
+  +32 ps, BC setup +699 ps and hold +13 ps, 0 router violations, the reset
+  check and `att_single_bf16_r8` on its routed netlist. The others have been neither placed
   nor routed, and the full attention engine has not been synthesized and
   timed with `make synth SYNTH_TOP=bmx_att_top`.
