@@ -348,6 +348,19 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   poisoned. No test can tell it apart and eqy cannot prove it. A SymbiYosys
   miter that `make mutants` runs for the row proves the argument, with two
   assumptions on the AXI master's write side that rest on reading its RTL.
+- After a descriptor read error the host starts no new descriptor read, but
+  up to three descriptor reads that the AXI master already holds are still
+  issued, possibly late, because host reads carry no job tag that the
+  master could drop them by (Interface specification, Errors).
+- The halt after a completion record write error comes 11 to 367 cycles
+  after the last AXI handshake (Interface specification, Errors). The
+  figures come from the design's pipeline and a probe run outside the
+  regression, and no test of the regression checks them.
+- A variant of `poison_aw_read` with C at an unaligned base, run outside the
+  regression, stopped at its fourth point with no completion within
+  200,000 cycles, on the design before and after the change for unaligned
+  C rows. It has not been analysed, and the test's held error response may
+  wait for a write address that is never issued.
 
 ### Attention engine
 
