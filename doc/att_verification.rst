@@ -798,8 +798,11 @@ The sizes and assumptions are these.
   tag order, from a free first tag and context, without poison or flush.
   The descriptors are checked ones at small sizes (S ≤ 32, L ≤ 32,
   Lseq ≤ 96, T ≤ 2, G ≤ 2, P of 16 or 32, any format and D), with S and
-  Lseq counted from 0 or, when the top bit of Lseq is set, from 2^20 − 48,
-  so that a slice can end at the top of the position space. The outputs of
+  Lseq counted from 0. The bounded own-append task also counts them from
+  2^20 − 48 when the top bit of Lseq is set, so that a slice can end at the
+  top of the position space. The unbounded task keeps them from 0, because
+  abc pdr did not finish within the 1,800 s limit with the top of the space
+  in scope. The outputs of
   the block table unit that end a job or deliver pages (``page_reserve``,
   ``page_valid``, ``done``, ``idle``), every output of the page unit and of
   the completion unit are cut to free signals, which allows every behaviour

@@ -202,12 +202,17 @@ module bmx_att_walk_order_formal (
     end
   end
 
-  // descriptors the host has checked, at small sizes, with positions counted from 0 or, when
-  // the top bit of Lseq is set, from 2^20 - 48 so that a slice can end at the top of the
-  // position space
+  // descriptors the host has checked, at small sizes, with positions counted from 0 or, in the
+  // own task when the top bit of Lseq is set, from 2^20 - 48 so that a slice can end at the top
+  // of the position space. The unbounded proof keeps positions from 0, because pdr did not
+  // converge with the top of the space in scope.
   localparam [POS_W-1:0] TOP_BASE = 20'hFFFD0;
 
+`ifdef ORDER_OWN
   wire [POS_W-1:0] desc_base = desc_lseq[POS_W-1] ? TOP_BASE : {POS_W{1'b0}};
+`else
+  wire [POS_W-1:0] desc_base = {POS_W{1'b0}};
+`endif
   wire [POS_W-1:0] desc_s_rel = desc_s - desc_base;
   wire [POS_W-1:0] desc_lseq_rel = desc_lseq - desc_base;
   wire [  POS_W:0] desc_end = {1'b0, desc_s} + {1'b0, desc_l};

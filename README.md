@@ -387,10 +387,12 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   (`bmx_att_kv_k`, `bmx_att_kv_v`), because abc pdr did not converge on it.
   With more requests interleaved it rests on the unit's bound checker and its
   runs.
-- Of the walker's proofs only the append order task reaches the top of the
-  position space (positions from 2^20 − 48). The walker's ring and row
-  address tasks count positions from 0, because the same change made the
-  row address proof too slow for `make formal`.
+- Of the walker's proofs only the bounded own-append task reaches the top of
+  the position space (positions from 2^20 − 48). The unbounded order task
+  and the ring and row address tasks count positions from 0, because with
+  the top of the space in scope abc pdr did not finish the order task within
+  the 1,800 s limit and the row address proof became too slow for `make
+  formal`.
 - The attention engine's proofs of the output unit and the walker are bounded
   (20 cycles for the output unit, 16 for the walker's rings and row
   addresses, 24 for the hold of a block on its own job's appends), because
