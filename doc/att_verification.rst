@@ -801,8 +801,8 @@ The sizes and assumptions are these.
   Lseq counted from 0. The bounded own-append task also counts them from
   2^20 − 48 when the top bit of Lseq is set, so that a slice can end at the
   top of the position space. The unbounded task keeps them from 0, because
-  abc pdr did not finish within the 1,800 s limit with the top of the space
-  in scope. The outputs of
+  with the top of the space in scope abc pdr did not finish within the
+  1,800 s limit in one run on a loaded machine. The outputs of
   the block table unit that end a job or deliver pages (``page_reserve``,
   ``page_valid``, ``done``, ``idle``), every output of the page unit and of
   the completion unit are cut to free signals, which allows every behaviour

@@ -391,8 +391,8 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   the position space (positions from 2^20 − 48). The unbounded order task
   and the ring and row address tasks count positions from 0, because with
   the top of the space in scope abc pdr did not finish the order task within
-  the 1,800 s limit and the row address proof became too slow for `make
-  formal`.
+  the 1,800 s limit in one run on a loaded machine and the row address proof
+  became too slow for `make formal`.
 - The attention engine's proofs of the output unit and the walker are bounded
   (20 cycles for the output unit, 16 for the walker's rings and row
   addresses, 24 for the hold of a block on its own job's appends), because
