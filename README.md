@@ -266,7 +266,7 @@ write.
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 127,321 states (41,811 of them cycle states), no error, progress holds as a liveness property, in 51 s (`make model` 92 s in all) at a load average of 12 | `make model` |
 | Full-size synthesis before placement, slow corner, 2,222 ps | finishes and is timed at full size | 2,641,641 cells, 97 macros; worst setup slack −498 ps on 20 endpoints from input ports, +995 ps in the array | `make synth` |
 | Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | host +162, sequencer +180, address generators +193, AXI master +249, scratchpad +168, epilogue +169, one row unit +589, 8 row units +185, 4 × 4 array +753 ps | `make place UNIT=<unit>` |
-| Routed unit: router violations, and worst setup and hold slack at the slow (WC) and fast (BC) corners after routing | 0 violations, every slack ≥ 0 ps | sequencer setup +170 (WC) and +682 (BC), hold +38 and +17, reset check pass, its `int8_32` netlist test not finished; one row unit setup +581 and +865, hold +39 and +5, reset check and `int8_32` pass; both with 0 router, slew, capacitance and fanout violations; the other seven units not yet routed (Physical design and timing, Routing results) | `make pnr UNIT=<unit>` |
+| Routed unit: router violations, and worst setup and hold slack at the slow (WC) and fast (BC) corners after routing | 0 violations, every slack ≥ 0 ps | sequencer setup +170 (WC) and +682 (BC), hold +38 and +17; one row unit setup +581 and +865, hold +39 and +5; both with 0 router, slew, capacitance and fanout violations, reset check and `int8_32` pass; the other seven units not yet routed (Physical design and timing, Routing results) | `make pnr UNIT=<unit>` |
 
 ### Attention engine
 
@@ -311,10 +311,8 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   whose slew OpenSTA passes on. These figures are not the timing result,
   which is the placed figure of each unit (Physical design and timing,
   Full-size synthesis).
-- Release 1.0 waits for `make pnr` on every unit. One row unit passes every
-  check on the current RTL, and the sequencer passes the routed checks and
-  the reset check, while its `int8_32` test on the routed netlist had not
-  finished when these figures were taken (Physical design and timing,
+- Release 1.0 waits for `make pnr` on every unit. The sequencer and one row
+  unit pass every check on the current RTL (Physical design and timing,
   Routing results). The address generators (+195 ps) and the 4 × 4 array
   (+685 ps) passed global routing and were stopped in detailed routing, the
   eight row units passed clock tree synthesis and were stopped in global
