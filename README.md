@@ -213,7 +213,10 @@ of its 20 tasks, and three reached the 1,800 s limit at that load.
 reached the top of the position space, passed in 14 s once they were kept to
 positions from 0. The first eight attention mutant rows were killed, each
 cold mutant build taking about 2,500 s at that load. No whole `.ci/run` has
-been timed on a quiet machine since these changes.
+been timed on a quiet machine since these changes. A second `.ci/run` of the
+same design beside one layout run passed lint (479 s), elab (528 s) and
+formal (20 of 20 proofs, 1,265 s) and had passed 135 tests with only the
+known failure when these figures were taken.
 
 A hung attention mutant could cost more than its build, because the
 unoptimized mutant build simulates about 2,200 cycles per CPU second (the
@@ -260,7 +263,7 @@ write.
 | E4M3, M = N = 512, K = 256 (one K panel per block), column scale and bias, BF16 out | | 95.2% | `make test-perf` (`utilization_e4m3_vectors_k256`) |
 | Line and branch coverage of `rtl/`, every unit (Kp table entries excluded) | ≥ 90% each | lowest unit: host, 97.9% of lines, 98.1% of branches; total 99.8% and 99.6% | `make coverage` |
 | Cover points (checker cover statements and covergroup bins) | every one hit | 243 of 243 | `make coverage` |
-| SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS | 8 of 8 PASS in one `make formal` run beside a CI run and six layout runs (load 14 to 46), the longest `bmx_seq_own` 234 s | `make formal` |
+| SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS | 8 of 8 PASS in a `make formal` run of both engines (20 of 20 in 1,265 s) inside a `.ci/run` beside one layout run | `make formal` |
 | Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` |
 | Murphi message model | no error | 2,345 states, no error, in under a second | `make model` |
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 127,321 states (41,811 of them cycle states), no error, progress holds as a liveness property, in 51 s (`make model` 92 s in all) at a load average of 12 | `make model` |
@@ -286,7 +289,7 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 | Attention cover points (checker cover statements and covergroup bins) | every one hit | 239 of 249, the other 10 waived by name (Known issues) | `make coverage` |
 | Attention mutants, 30 rows | every one killed or proved equivalent, at most two waived | 29 killed, 1 waived (row 30, reason on the mutants page) | `make mutants` |
 | Ordering model, three jobs on one page, 864 job shapes | no error, no deadlock, within 5 minutes | 2,478,012 states, no error, liveness holds, in 82 s; finds the deadlock of review case A2 with the last-V rule removed | `make model` |
-| SymbiYosys proofs, 12 tasks (4 unbounded, 8 bounded at 16 to 24 cycles) | every task PASS | 9 of 12 PASS in that run, and `bmx_att_out_gate`, `bmx_att_seq` and `bmx_att_walk_order_prove` reached the 1,800 s limit at that load; all three passed when run again at a lower load, after the last was kept to positions from 0 (Running) | `make formal` |
+| SymbiYosys proofs, 12 tasks (4 unbounded, 8 bounded at 16 to 24 cycles) | every task PASS | 12 of 12 PASS in the same run, the longest `bmx_att_out_gate` 1,265 s and `bmx_att_kv_v` 795 s at that load | `make formal` |
 
 ## Known issues
 
