@@ -130,8 +130,9 @@ is set.
      - CTRL
      - RW
      - 0
-     - Bit 0 ``enable``: descriptors are fetched while set. Bit 1 ``resume``:
-       write 1 to leave the halted state. It reads as 0.
+     - Bit 0 ``enable``: the host starts descriptor reads while set (see
+       Descriptor ring). Bit 1 ``resume``: write 1 to leave the halted
+       state. It reads as 0.
    * - 0x008
      - STATUS
      - RO
@@ -216,8 +217,12 @@ Together with the jobs already running, and because RING_HEAD moves only when
 a record has its response, entries up to RING_HEAD + 8 can be read. A
 descriptor is read after the RING_TAIL write that covers it has been accepted,
 and it is read exactly once per pass around the ring unless a halt discards it
-(see Errors). Clearing ``CTRL.enable`` stops new fetches, and jobs already
-fetched run to completion.
+(see Errors). Clearing ``CTRL.enable`` stops the host starting descriptor
+reads at the end of the cycle in which the write is accepted. A descriptor
+read already started is still issued, possibly after that write and behind
+other reads, and its job runs to completion like every job already fetched.
+There are at most four such reads, because each started read holds one of the
+four places for fetched descriptors.
 
 Descriptor
 ~~~~~~~~~~
