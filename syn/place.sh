@@ -21,7 +21,7 @@ mkdir -p "$work"
 
 report=$work/reports/asap7/$unit/base/bmx_place_timing.txt
 [ -s "$report" ] || { echo "place: $report missing" >&2; exit 1; }
-for key in wc_setup_wns_ps wc_setup_tns_ps bc_hold_wns_ps; do
+for key in wc_setup_wns_ps wc_setup_tns_ps bc_hold_wns_ps bc_hold_failing_endpoints; do
   grep -q "^$key -\?[0-9]" "$report" || { echo "place: no $key in $report" >&2; exit 1; }
 done
 [ "$(grep -c '^path ' "$report")" -ge 1 ] || { echo "place: no paths in $report" >&2; exit 1; }

@@ -75,6 +75,17 @@ foreach path_end $path_ends {
   puts $report [format "path %s -> %s slack %.0f cells %d in %s: %s" $start $end \
     [get_property $path_end slack] [llength $cells] [join $modules ,] [join $cells { }]]
 }
+
+# hold at the fast corner with the ideal clock, counted per endpoint, and the
+# five worst endpoints
+set hold_ends [find_timing_paths -path_delay min -scenes BC -group_path_count 100000 \
+  -endpoint_path_count 1 -slack_max -0.01]
+puts $report "bc_hold_failing_endpoints [llength $hold_ends]"
+foreach path_end [lrange $hold_ends 0 4] {
+  puts $report [format "hold %s -> %s slack %.0f" \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]] [get_property $path_end slack]]
+}
 close $report
 
 report_checks -path_delay max -scenes WC -group_path_count 5 -endpoint_path_count 1 \

@@ -43,7 +43,7 @@ for file in $libs; do
 done
 
 # opensta reads the netlists of the repeated units and the top, and links and
-# times the whole design, which peaked at 7.7 GiB
+# times the whole design, which peaks at about 8 GiB
 need=$((9 * 1024 * 1024))
 free=$(awk '/^MemAvailable:/ {print $2}' /proc/meminfo)
 [ "$free" -ge "$need" ] ||

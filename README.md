@@ -267,8 +267,8 @@ write.
 | Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` |
 | Murphi message model | no error | 2,345 states, no error, in under a second | `make model` |
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 127,321 states (41,811 of them cycle states), no error, progress holds as a liveness property, in 51 s (`make model` 92 s in all) at a load average of 12 | `make model` |
-| Full-size synthesis before placement, slow corner, 2,222 ps | finishes and is timed at full size | 2,641,641 cells, 97 macros; worst setup slack −498 ps on 20 endpoints from input ports, +995 ps in the array | `make synth` |
-| Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | host +162, sequencer +180, address generators +193, AXI master +249, scratchpad +168, epilogue +169, one row unit +589, 8 row units +185, 4 × 4 array +753 ps | `make place UNIT=<unit>` |
+| Full-size synthesis before placement, slow corner, 2,222 ps | finishes and is timed at full size | 2,648,962 cells, 97 macros; worst setup slack −344 ps on 9 endpoints from an input port of the host, +995 ps in the array | `make synth` |
+| Worst setup slack after placement, slow corner, 2,222 ps | ≥ 0 ps | host +137, sequencer +171, address generators +181, AXI master +162, scratchpad +168, epilogue +142, one row unit +616, 8 row units +239, 4 × 4 array +753 ps | `make place UNIT=<unit>` |
 | Routed unit: router violations, and worst setup and hold slack at the slow (WC) and fast (BC) corners after routing | 0 violations, every slack ≥ 0 ps | sequencer setup +170 (WC) and +682 (BC), hold +38 and +17; one row unit setup +581 and +865, hold +39 and +5; both with 0 router, slew, capacitance and fanout violations, reset check and `int8_32` pass; the other seven units not yet routed (Physical design and timing, Routing results) | `make pnr UNIT=<unit>` |
 
 ### Attention engine
@@ -298,22 +298,20 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 - Every unit meets 2,222 ps at the slow corner after `make place
   UNIT=<unit>`, the array at 4 × 4 and the row accumulate units at eight
   rows, but only after placement, with an ideal clock. Hold before clock tree
-  synthesis fails in the AXI master (−26 ps), the epilogue (−12 ps, scale and
-  bias RAM pins driven from `rw_data`) and the eight row units (−1 ps,
-  accumulator RAM pins driven from `collect_reg`), because the RAM macros ask
-  50 ps of hold. These runs used a minimum port delay of 0 ps from the ideal
-  clock edge. The flow repairs hold after clock
-  tree synthesis, which `make place` does not run. The scratchpad's global
-  placement did not reach its congestion target and 161 of its pins exceed
-  the maximum slew after detailed placement, so its routing is a risk. The figures and paths are in
+  synthesis fails at RAM macro pins, which ask 50 ps of hold, in the AXI
+  master (−26 ps), the epilogue (−19 ps), the row unit (−7 ps) and the eight
+  row units (−1 ps). The flow repairs hold after clock tree synthesis, which
+  `make place` does not run. The scratchpad's global placement did not reach
+  its congestion target and 161 of its pins exceed the maximum slew after
+  detailed placement, so its routing is a risk. The figures and paths are in
   Physical design and timing, Placement results.
 - `make synth` synthesizes and times the full-size design before placement
-  (2,641,641 cells and 97 macros, 20 minutes, 7.7 GiB in OpenSTA). It fails
-  by up to −498 ps on 20 endpoints, all on paths from input ports of the AXI
-  master and the host through gates that also take the unbuffered reset net,
-  whose slew OpenSTA passes on. These figures are not the timing result,
-  which is the placed figure of each unit (Physical design and timing,
-  Full-size synthesis).
+  (2,648,962 cells and 97 macros, 19 minutes, 7.9 GiB in OpenSTA). It fails
+  by up to −344 ps on 9 endpoints, all on paths from `s_axil_awvalid` into
+  the host's descriptor fetch, the worst through a gate that also takes the
+  unbuffered reset net, whose slew OpenSTA passes on. These figures are not
+  the timing result, which is the placed figure of each unit (Physical
+  design and timing, Full-size synthesis).
 - Release 1.0 waits for `make pnr` on every unit. The sequencer and one row
   unit pass every check on the current RTL (Physical design and timing,
   Routing results). The address generators (+195 ps) and the 4 × 4 array
