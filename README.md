@@ -314,14 +314,15 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   design and timing, Full-size synthesis).
 - Release 1.0 waits for `make pnr` on every unit. The sequencer and one row
   unit pass every check on the current RTL (Physical design and timing,
-  Routing results). The address generators (+195 ps) and the 4 × 4 array
-  (+685 ps) passed global routing and were stopped in detailed routing, the
-  eight row units passed clock tree synthesis and were stopped in global
-  routing, and the scratchpad was stopped in global placement, each by hand
-  for time. The host, the AXI master and the epilogue have changed since
-  their last layout runs and were not run again. The scratchpad, the
-  epilogue, the AXI master and the eight row units are past 60,000 cells
-  and may have to be laid out by their submodules. The routed 4 × 4 array
+  Routing results). The host (+62 ps), the address generators (+195 ps)
+  and the 4 × 4 array (+685 ps) passed global routing and were stopped in
+  detailed routing with thousands of violations left after the first
+  iteration, the eight row units passed clock tree synthesis and were
+  stopped in global routing, and the scratchpad was stopped in global
+  placement, each by hand for time or memory. The AXI master and the
+  epilogue have not been through `make pnr` on the current RTL. The
+  scratchpad, the epilogue, the AXI master and the eight row units are past
+  60,000 cells and may have to be laid out by their submodules. The routed 4 × 4 array
   and eight row units run in their unit testbenches at the laid-out size,
   because they cannot replace their units in the full-size top.
 - The sequencer, the AXI master and the drain are proved only to a bounded
