@@ -743,6 +743,11 @@ engines, and the matrix engine's 8 tasks took 206 s of it.
 The walker's address and order tasks were added later and were run on their
 own, in the same way as ``run_formal.sh`` runs them, with two tasks at a time
 at a load average of about 13. The whole target has not been run with them.
+abc pdr's time on ``bmx_att_walk_order_prove`` varies from run to run on the
+same model: six of eight runs of its AIG took 4 to 7 s, one 47 s, one was
+stopped after 165 s, and one inside ``make formal`` gave no result in
+23 minutes. The task therefore runs three copies of the engine, and the
+first result ends it.
 
 The sizes and assumptions are these.
 

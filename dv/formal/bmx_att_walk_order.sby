@@ -8,6 +8,10 @@ own: mode bmc
 own: depth 24
 
 [engines]
+# abc pdr takes from seconds to over 20 minutes on this same model from run to
+# run, so three copies race and the first result ends the task
+prove: abc pdr
+prove: abc pdr
 prove: abc pdr
 own: abc bmc3
 
