@@ -198,25 +198,16 @@ design code. Each target writes its own log under `build/ci/`, and the logs
 are printed at the end with each target's time and status. The run fails if
 any target fails.
 
-The poison sweep as one test took about 1,200 s of CPU time, while the 77
-other matrix tests timed with it took 1,744 s in all, about 290 s on each of
-the six other slots, so the sweep alone set the length of the test phase.
-One `.ci/run` on a clean clone ran on an 8-core machine that six OpenROAD
-layout runs shared at a load average of 14 to 46, and its mutants were
-stopped by hand, so it gives no whole-run figure. Lint (886 s), elab
-(984 s), test (4,345 s, every unit testbench, the 103 matrix and 72
-attention regression and long tests passing, each part of the poison sweep
-477 to 490 s) and coverage (14 s, both engines met) passed. Formal passed 17
-of its 20 tasks, and three reached the 1,800 s limit at that load.
-`bmx_att_out_gate` and `bmx_att_seq` passed when run again at a lower load
-(the sequencer in 123 s), and `bmx_att_walk_order_prove`, whose descriptors then
-reached the top of the position space, passed in 14 s once they were kept to
-positions from 0. The first eight attention mutant rows were killed, each
-cold mutant build taking about 2,500 s at that load. No whole `.ci/run` has
-been timed on a quiet machine since these changes. A second `.ci/run` of the
-same design beside one layout run passed lint (479 s), elab (528 s) and
-formal (20 of 20 proofs, 1,265 s) and had passed 135 tests with only the
-known failure when these figures were taken.
+The last `.ci/run` on a clean clone ran on the 8-core machine beside one
+OpenROAD detailed routing run (two threads, 11 to 12 GB) and took 2,886 s.
+Lint (688 s), elab (726 s), test (2,179 s, every unit testbench and the 103
+matrix and 72 attention regression and long tests passing, with only the
+known `att_latency` failure), coverage (11 s, both engines met) and mutants
+(2,886 s, 60 of 60 killed, proved equivalent or waived) passed. Formal
+failed, because `bmx_att_out_gate` reached the 1,800 s limit at that load.
+`make formal` alone on a clean clone of the same design, with the walker's
+order proof racing three engines, then passed 20 of 20 tasks in 302 s. The
+whole run has not been timed on a quiet machine.
 
 A hung attention mutant could cost more than its build, because the
 unoptimized mutant build simulates about 2,200 cycles per CPU second (the
@@ -263,7 +254,7 @@ write.
 | E4M3, M = N = 512, K = 256 (one K panel per block), column scale and bias, BF16 out | | 95.2% | `make test-perf` (`utilization_e4m3_vectors_k256`) |
 | Line and branch coverage of `rtl/`, every unit (Kp table entries excluded) | ≥ 90% each | lowest unit: host, 97.9% of lines, 98.1% of branches; total 99.8% and 99.6% | `make coverage` |
 | Cover points (checker cover statements and covergroup bins) | every one hit | 243 of 243 | `make coverage` |
-| SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS | 8 of 8 PASS in a `make formal` run of both engines (20 of 20 in 1,265 s) inside a `.ci/run` beside one layout run | `make formal` |
+| SymbiYosys proofs, 8 tasks (4 unbounded, 4 bounded at 10 to 20 cycles) | every task PASS | 8 of 8 PASS in a `make formal` run of both engines on a quiet machine (20 of 20 in 302 s) | `make formal` |
 | Mutants, 30 rows | every one killed or proved equivalent, at most two waived | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` |
 | Murphi message model | no error | 2,345 states, no error, in under a second | `make model` |
 | Murphi sequencer pipeline model, two jobs of one tile, the second with C input and no fence | no error, no deadlock, within 5 minutes | 127,321 states (41,811 of them cycle states), no error, progress holds as a liveness property, in 51 s (`make model` 92 s in all) at a load average of 12 | `make model` |
@@ -289,7 +280,7 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
 | Attention cover points (checker cover statements and covergroup bins) | every one hit | 239 of 249, the other 10 waived by name (Known issues) | `make coverage` |
 | Attention mutants, 30 rows | every one killed or proved equivalent, at most two waived | 29 killed, 1 waived (row 30, reason on the mutants page) | `make mutants` |
 | Ordering model, three jobs on one page, 864 job shapes | no error, no deadlock, within 5 minutes | 2,478,012 states, no error, liveness holds, in 82 s; finds the deadlock of review case A2 with the last-V rule removed | `make model` |
-| SymbiYosys proofs, 12 tasks (4 unbounded, 8 bounded at 16 to 24 cycles) | every task PASS | 12 of 12 PASS in the same run, the longest `bmx_att_out_gate` 1,265 s and `bmx_att_kv_v` 795 s at that load | `make formal` |
+| SymbiYosys proofs, 12 tasks (4 unbounded, 8 bounded at 16 to 24 cycles) | every task PASS | 12 of 12 PASS in the same run, the longest `bmx_att_out_gate` 301 s and `bmx_att_walk_addr` 138 s | `make formal` |
 
 ## Known issues
 
@@ -411,6 +402,14 @@ record's write response, with 200-cycle reads and 50-cycle write responses.
   checker. The 4 KB split is made in the AXI
   master, whose proof does not cover it, and its checker asserts only that
   no read burst crosses a 4 KB boundary.
+- Beside other work, four attention proof tasks (`bmx_att_out_gate`,
+  `bmx_att_kv_k`, `bmx_att_kv_v`, `bmx_att_seq`) took 1,240 s to more than
+  1,800 s in `.ci/run`, against 69 to 301 s on a quiet machine, so `make
+  formal` can fail on `run_formal.sh`'s limit of 1,800 s per task when the
+  machine is loaded. abc pdr's time on `bmx_att_walk_order_prove` varies
+  from seconds to over 20 minutes between runs of the same model, which
+  three racing copies of the engine cover (Attention engine verification,
+  Formal proofs).
 - 10 of the attention engine's 249 cover points are not hit by its
   regression and long lists: the K read error bin of the error covergroup,
   and checker covers of the KV buffer (a beat committed at its last allowed
