@@ -471,7 +471,7 @@ an absolute error of at most 2^-150 per rounding in the subnormal range).
 The FP32 accumulator therefore lies within
 ``G · u · Σ_g |s_g| · (1 + u)^G + G · 2^-149`` of S. For E5M2 each product may
 also lose less than 2^-16 to truncation, which adds up to 32 · 2^-16 · 2^(sa +
-sb − 254) per group. The float64 check computes Σ |s_g| from the decoded
+sb − 254) per group. The float64 check computes ``Σ |s_g|`` from the decoded
 operands and applies this bound before the epilogue. Output conversion adds
 half a unit in the last place of the output format.
 
