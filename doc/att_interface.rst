@@ -624,13 +624,13 @@ with an empty pipeline.
 Counting the cycle of the R handshake of a beat with SLVERR or DECERR as cycle
 0, the poisoned jobs raise ``arvalid`` or ``awvalid`` for a new burst in cycle
 5 at the latest, whatever the timing of the burst's other beats. For a write
-error the bound is cycle 4, counted from the B handshake, and for a page
-address past 2^48 it is cycle 3, counted from the cycle in which the walker
-finds it (that page is never requested). A burst presented
-by then stays valid until its handshake, as AXI requires, and a burst that has
-not been presented is not issued. For a descriptor read error the host starts
-no descriptor read after cycle 4, but a descriptor read already started is
-still issued and completed.
+error, a completion record included, the bound is cycle 4, counted from the B
+handshake, and for a page address past 2^48 it is cycle 3, counted from the
+cycle in which the walker finds it (that page is never requested). A burst
+presented by then stays valid until its handshake, as AXI requires, and a burst
+that has not been presented is not issued. For a descriptor read error the host
+starts no descriptor read after cycle 4, but a descriptor read already started
+is still issued and completed.
 
 Targets
 -------

@@ -559,11 +559,12 @@ requires every beat and every response.
 Counting the cycle of the R handshake of a beat with SLVERR or DECERR as cycle
 0, the failed job and every later job raise ``arvalid`` or ``awvalid`` for a
 new burst in cycle 5 at the latest, whatever the timing of the burst's other
-beats. For a C write error the bound is cycle 3, counted from the B handshake.
-A burst presented by then stays valid until its handshake, as AXI requires, and
-a burst that has not been presented is not issued. For a descriptor read error
-the host starts no descriptor read after cycle 4, but a descriptor read already
-started is still issued and completed.
+beats. For a C write error the bound is cycle 3, counted from the B handshake,
+and for a completion record write error it is cycle 4, counted from the
+record's B handshake. A burst presented by then stays valid until its
+handshake, as AXI requires, and a burst that has not been presented is not
+issued. For a descriptor read error the host starts no descriptor read after
+cycle 4, but a descriptor read already started is still issued and completed.
 
 .. list-table::
    :header-rows: 1
